@@ -1,0 +1,58 @@
+# Faridabad-L2 build, check and test entry points
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+
+BUILD_DIR ?= build
+SHIPPED_BUILDS := large small
+SRAM_LIB_DIR ?= $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib
+SRAM_MODELS := dv/models/sram/sram.f
+VERILATOR_LINT_FLAGS := --lint-only -Wall --top-module fl2_top rtl/lint/verilator.vlt
+SLANG_FLAGS := --top fl2_top --error-limit=50
+
+export TMPDIR := /tmp
+
+.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top model help
+
+all: lint elab test
+
+help:
+	@echo "make lint   Verilator -Wall and slang on the large and small builds"
+	@echo "make elab   Yosys elaboration checks (latches, loops, undriven, multiple drivers)"
+	@echo "make test   unit and top-level tests"
+	@echo "make model  Murphi protocol models (not part of CI)"
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@for build in $(SHIPPED_BUILDS); do \
+	  echo "verilator lint: $$build"; \
+	  verilator $(VERILATOR_LINT_FLAGS) -F rtl/fl2_$$build.f -F $(SRAM_MODELS); \
+	done
+
+lint-slang:
+	@for build in $(SHIPPED_BUILDS); do \
+	  echo "slang lint: $$build"; \
+	  slang $(SLANG_FLAGS) -F rtl/fl2_$$build.f -F $(SRAM_MODELS); \
+	done
+
+elab:
+	@mkdir -p $(BUILD_DIR)/elab
+	@for build in $(SHIPPED_BUILDS); do \
+	  echo "yosys elab: $$build"; \
+	  SRAM_LIB_DIR=$(SRAM_LIB_DIR) FL2_BUILD=$$build \
+	    yosys -q -l $(BUILD_DIR)/elab/$$build.log -c syn/elab.tcl; \
+	done
+
+test: test-unit test-top
+
+test-unit:
+	@for dir in $(sort $(dir $(wildcard dv/unit/*/Makefile))); do \
+	  $(MAKE) --no-print-directory -C $$dir test; \
+	done
+
+test-top:
+	$(MAKE) --no-print-directory -C dv test
+
+model:
+	$(MAKE) --no-print-directory -C model

@@ -1,0 +1,2 @@
++define+FL2_CFG_FORMAL
+-F fl2_rtl.f

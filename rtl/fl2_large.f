@@ -1,0 +1,1 @@
+-F fl2_rtl.f

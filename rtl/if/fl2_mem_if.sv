@@ -1,0 +1,81 @@
+// One bank's fills and write-backs towards the AXI4 master
+//
+// Every access is one full line as four 128-bit beats. W beats of a bank follow the
+// order of its own AW handshakes. B is always accepted.
+interface fl2_mem_if;
+  import fl2_pkg::*;
+
+  logic ar_valid;
+  logic ar_ready;
+  mshr_idx_t ar_id;
+  line_addr_t ar_line;
+
+  logic r_valid;
+  logic r_ready;
+  mshr_idx_t r_id;
+  beat_data_t r_data;
+  logic [1:0] r_resp;
+  logic r_last;
+
+  logic aw_valid;
+  logic aw_ready;
+  wb_idx_t aw_id;
+  line_addr_t aw_line;
+
+  logic w_valid;
+  logic w_ready;
+  beat_data_t w_data;
+  logic w_last;
+
+  logic b_valid;
+  wb_idx_t b_id;
+  logic [1:0] b_resp;
+
+  modport bank(
+      output ar_valid,
+      output ar_id,
+      output ar_line,
+      input ar_ready,
+      input r_valid,
+      input r_id,
+      input r_data,
+      input r_resp,
+      input r_last,
+      output r_ready,
+      output aw_valid,
+      output aw_id,
+      output aw_line,
+      input aw_ready,
+      output w_valid,
+      output w_data,
+      output w_last,
+      input w_ready,
+      input b_valid,
+      input b_id,
+      input b_resp
+  );
+
+  modport master(
+      input ar_valid,
+      input ar_id,
+      input ar_line,
+      output ar_ready,
+      output r_valid,
+      output r_id,
+      output r_data,
+      output r_resp,
+      output r_last,
+      input r_ready,
+      input aw_valid,
+      input aw_id,
+      input aw_line,
+      output aw_ready,
+      input w_valid,
+      input w_data,
+      input w_last,
+      output w_ready,
+      output b_valid,
+      output b_id,
+      output b_resp
+  );
+endinterface
