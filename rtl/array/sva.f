@@ -1,0 +1,1 @@
+// array assertion checkers, bound from the testbench

@@ -1,0 +1,1 @@
+// axi assertion checkers, bound from the testbench

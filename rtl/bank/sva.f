@@ -1,0 +1,1 @@
+// bank assertion checkers, bound from the testbench

@@ -1,0 +1,1 @@
+// ingress assertion checkers, bound from the testbench

@@ -1,0 +1,1 @@
+// mem assertion checkers, bound from the testbench

@@ -1,0 +1,1 @@
+// regs assertion checkers, bound from the testbench

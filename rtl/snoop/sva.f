@@ -1,0 +1,1 @@
+// snoop assertion checkers, bound from the testbench
