@@ -1,0 +1,1714 @@
+Faridabad-L2 interface specification
+====================================
+
+Faridabad-L2 is an inclusive, coherent L2 cache shared by up to four cores.
+Every core reaches it through its own ACE port, the block reaches memory
+through one AXI4 master, and software configures it through an APB4 slave.
+The L2 keeps a full-map directory of the lines held by the L1 data caches,
+answers their requests, snoops them when a line has to change hands, and is
+the only path from the L1s to memory. The reference model and the tests are
+written from what follows, and where the RTL and this text disagree, this text
+decides which one is fixed.
+
+Builds
+------
+
+Every parameter below is a constant of ``fl2_pkg``. The large build is the
+default, and the small and formal builds are selected with ``FL2_CFG_SMALL``
+and ``FL2_CFG_FORMAL``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Parameter
+     - Large
+     - Small
+     - Formal
+   * - Cores, ACE ports (``NUM_CORES``)
+     - 4
+     - 2
+     - 2
+   * - Capacity
+     - 256 KiB
+     - 128 KiB
+     - 1 KiB
+   * - Ways (``NUM_WAYS``)
+     - 16
+     - 8
+     - 4
+   * - Banks (``NUM_BANKS``)
+     - 4
+     - 2
+     - 1
+   * - Sets per bank (``SETS_PER_BANK``)
+     - 64
+     - 128
+     - 4
+   * - MSHRs per bank (``NUM_MSHRS``)
+     - 16
+     - 8
+     - 4
+   * - Of those, usable by internal work (``INTERNAL_MSHRS``)
+     - 4
+     - 2
+     - 1
+   * - Read slots per port (``READ_SLOTS``)
+     - 8
+     - 8
+     - 4
+   * - Write buffer entries per port (``WRITE_BUFS``)
+     - 4
+     - 4
+     - 2
+   * - Write-back entries per bank (``WB_ENTRIES``)
+     - 8
+     - 8
+     - 2
+   * - Tag bits (``TAG_W``)
+     - 18
+     - 18
+     - 24
+   * - AXI4 master ID width (``MEM_ID_W``)
+     - 6
+     - 4
+     - 2
+
+Lines are 64 bytes and every data bus is 128 bits, so a line is four beats.
+The physical address is 32 bits. Bits [5:0] select the byte in the line, the
+next ``log2(NUM_BANKS)`` bits select the bank, the next ``log2(SETS_PER_BANK)``
+bits the set within the bank, and the remaining bits are the tag.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Field
+     - Large
+     - Small
+     - Formal
+   * - Byte in line
+     - [5:0]
+     - [5:0]
+     - [5:0]
+   * - Bank
+     - [7:6]
+     - [6]
+     - none
+   * - Set
+     - [13:8]
+     - [13:7]
+     - [7:6]
+   * - Tag
+     - [31:14]
+     - [31:14]
+     - [31:8]
+
+Ports
+-----
+
+The top level is ``fl2_top``. Per-core ACE signals are packed arrays indexed
+by core first, so ``ace_araddr[c]`` is the 32-bit read address of core ``c``.
+Widths in the tables are per core. The large build has ``NUM_CORES`` = 4 and
+``MEM_ID_W`` = 6, and the small build has 2 and 4. Every other width is the
+same in both builds.
+
+Clock, reset and interrupts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 8 56
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - The only clock, 80 MHz (12.5 ns)
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``irq_corrected``
+     - out
+     - 1
+     - Corrected-error interrupt, level
+   * - ``irq_uncorrectable``
+     - out
+     - 1
+     - Uncorrectable-error and failed-request interrupt, level
+   * - ``irq_fatal``
+     - out
+     - 1
+     - Fatal-error interrupt, level
+   * - ``irq_maint``
+     - out
+     - 1
+     - Commit, retirement and maintenance interrupt, level
+
+ACE slave ports
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 8 56
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``ace_arvalid``, ``ace_arready``
+     - in, out
+     - 1
+     - Read address handshake
+   * - ``ace_arid``
+     - in
+     - 4
+     - Read ID
+   * - ``ace_araddr``
+     - in
+     - 32
+     - Read address
+   * - ``ace_arlen``, ``ace_arsize``, ``ace_arburst``
+     - in
+     - 8, 3, 2
+     - Burst shape
+   * - ``ace_arlock``
+     - in
+     - 1
+     - Exclusive flag, performed as a normal access
+   * - ``ace_arcache``, ``ace_arprot``
+     - in
+     - 4, 3
+     - Ignored
+   * - ``ace_arsnoop``, ``ace_ardomain``, ``ace_arbar``
+     - in
+     - 4, 2, 2
+     - Transaction type, see `Decoding`_
+   * - ``ace_rvalid``, ``ace_rready``
+     - out, in
+     - 1
+     - Read data handshake
+   * - ``ace_rid``
+     - out
+     - 4
+     - Read ID
+   * - ``ace_rdata``
+     - out
+     - 128
+     - Read data
+   * - ``ace_rresp``
+     - out
+     - 4
+     - [3] IsShared, [2] PassDirty, [1:0] OKAY (00) or SLVERR (10)
+   * - ``ace_rlast``
+     - out
+     - 1
+     - Last beat
+   * - ``ace_rack``
+     - in
+     - 1
+     - Read acknowledge, one cycle per completed read
+   * - ``ace_awvalid``, ``ace_awready``
+     - in, out
+     - 1
+     - Write address handshake
+   * - ``ace_awid``
+     - in
+     - 4
+     - Write ID
+   * - ``ace_awaddr``
+     - in
+     - 32
+     - Write address
+   * - ``ace_awlen``, ``ace_awsize``, ``ace_awburst``
+     - in
+     - 8, 3, 2
+     - Burst shape
+   * - ``ace_awlock``
+     - in
+     - 1
+     - Exclusive flag, performed as a normal access
+   * - ``ace_awcache``, ``ace_awprot``
+     - in
+     - 4, 3
+     - Ignored
+   * - ``ace_awsnoop``, ``ace_awdomain``, ``ace_awbar``
+     - in
+     - 3, 2, 2
+     - Transaction type, see `Decoding`_
+   * - ``ace_wvalid``, ``ace_wready``
+     - in, out
+     - 1
+     - Write data handshake
+   * - ``ace_wdata``, ``ace_wstrb``
+     - in
+     - 128, 16
+     - Write data and byte strobes
+   * - ``ace_wlast``
+     - in
+     - 1
+     - Last beat
+   * - ``ace_bvalid``, ``ace_bready``
+     - out, in
+     - 1
+     - Write response handshake
+   * - ``ace_bid``
+     - out
+     - 4
+     - Write ID
+   * - ``ace_bresp``
+     - out
+     - 2
+     - OKAY (00) or SLVERR (10)
+   * - ``ace_wack``
+     - in
+     - 1
+     - Write acknowledge, one cycle per completed write
+   * - ``ace_acvalid``, ``ace_acready``
+     - out, in
+     - 1
+     - Snoop address handshake
+   * - ``ace_acaddr``
+     - out
+     - 32
+     - Snoop address, always line aligned
+   * - ``ace_acsnoop``
+     - out
+     - 4
+     - Snoop type, see `Snoops`_
+   * - ``ace_acprot``
+     - out
+     - 3
+     - Constant, carries no meaning
+   * - ``ace_crvalid``, ``ace_crready``
+     - in, out
+     - 1
+     - Snoop response handshake
+   * - ``ace_crresp``
+     - in
+     - 5
+     - [0] DataTransfer, [1] Error, [2] PassDirty, [3] IsShared,
+       [4] WasUnique
+   * - ``ace_cdvalid``, ``ace_cdready``
+     - in, out
+     - 1
+     - Snoop data handshake
+   * - ``ace_cddata``
+     - in
+     - 128
+     - Snoop data
+   * - ``ace_cdlast``
+     - in
+     - 1
+     - Last snoop data beat
+
+AXI4 master port
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 12 52
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``mem_arvalid``, ``mem_arready``
+     - out, in
+     - 1
+     - Read address handshake
+   * - ``mem_arid``
+     - out
+     - ``MEM_ID_W``
+     - {bank, MSHR}, zero-extended
+   * - ``mem_araddr``
+     - out
+     - 32
+     - Line-aligned address
+   * - ``mem_arlen``, ``mem_arsize``, ``mem_arburst``
+     - out
+     - 8, 3, 2
+     - Always 3, 4 (16 bytes) and INCR
+   * - ``mem_arcache``, ``mem_arprot``
+     - out
+     - 4, 3
+     - Constant, carry no meaning for the memory
+   * - ``mem_rvalid``, ``mem_rready``
+     - in, out
+     - 1
+     - Read data handshake
+   * - ``mem_rid``
+     - in
+     - ``MEM_ID_W``
+     - Read ID
+   * - ``mem_rdata``
+     - in
+     - 128
+     - Read data
+   * - ``mem_rresp``
+     - in
+     - 2
+     - SLVERR and DECERR are errors, EXOKAY counts as OKAY
+   * - ``mem_rlast``
+     - in
+     - 1
+     - Last beat
+   * - ``mem_awvalid``, ``mem_awready``
+     - out, in
+     - 1
+     - Write address handshake
+   * - ``mem_awid``
+     - out
+     - ``MEM_ID_W``
+     - {bank, write-back entry}, zero-extended
+   * - ``mem_awaddr``
+     - out
+     - 32
+     - Line-aligned address
+   * - ``mem_awlen``, ``mem_awsize``, ``mem_awburst``
+     - out
+     - 8, 3, 2
+     - Always 3, 4 and INCR
+   * - ``mem_awcache``, ``mem_awprot``
+     - out
+     - 4, 3
+     - Constant, carry no meaning for the memory
+   * - ``mem_wvalid``, ``mem_wready``
+     - out, in
+     - 1
+     - Write data handshake
+   * - ``mem_wdata``, ``mem_wstrb``
+     - out
+     - 128, 16
+     - Write data, strobes always all ones
+   * - ``mem_wlast``
+     - out
+     - 1
+     - Last beat
+   * - ``mem_bvalid``, ``mem_bready``
+     - in, out
+     - 1
+     - Write response handshake
+   * - ``mem_bid``
+     - in
+     - ``MEM_ID_W``
+     - Write ID
+   * - ``mem_bresp``
+     - in
+     - 2
+     - SLVERR and DECERR are errors
+
+APB4 slave port
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 8 56
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``apb_psel``, ``apb_penable``
+     - in
+     - 1
+     - Transfer phases
+   * - ``apb_pwrite``
+     - in
+     - 1
+     - Write when high
+   * - ``apb_paddr``
+     - in
+     - 12
+     - Byte offset, bits [1:0] ignored
+   * - ``apb_pwdata``
+     - in
+     - 32
+     - Write data
+   * - ``apb_pstrb``
+     - in
+     - 4
+     - Ignored, every write writes all 32 bits
+   * - ``apb_pprot``
+     - in
+     - 3
+     - Ignored
+   * - ``apb_prdata``
+     - out
+     - 32
+     - Read data
+   * - ``apb_pready``
+     - out
+     - 1
+     - Transfer done, the host must accept wait states
+   * - ``apb_pslverr``
+     - out
+     - 1
+     - Always low
+
+Clock and reset
+---------------
+
+The whole block runs on ``clk`` and has no clock-domain crossing. ``rst_n``
+is sampled on the rising edge of ``clk``, and one sampled low level is enough
+to reset the block. The L1s and the memory controller are expected to be
+reset together with it. Memory keeps its contents across a reset but loses its
+outstanding transactions.
+
+Reset clears every control flop and every register. Every transaction in
+flight is dropped, no response is given for it, and the contents of the L2,
+dirty lines included, are lost. In mid-traffic this means that the latest
+value of a line is whatever memory holds after the reset, so the shadow memory
+of the testbench must be reloaded from the memory model at that point. The
+data array and the MSHR line buffers are not cleared and can hold any value.
+
+While ``rst_n`` is low, and afterwards until every bank has initialised its
+tag array, the block accepts no transfer and starts none:
+
+* ``ace_arready``, ``ace_awready`` and ``ace_wready`` are low,
+* ``ace_rvalid``, ``ace_bvalid`` and ``ace_acvalid`` are low,
+* ``mem_arvalid``, ``mem_awvalid`` and ``mem_wvalid`` are low.
+
+Initialisation writes one tag row per cycle in every bank, all banks in
+parallel, starting in the first cycle with ``rst_n`` high. It writes every
+entry invalid with correct check bits, which is the all-zero code word. It
+ends ``SETS_PER_BANK`` cycles later (64 in the large build, 128 in the small
+one), and ``STATUS.init_done`` and the ready outputs rise no later than
+``SETS_PER_BANK + 4`` cycles after ``rst_n`` rises. The APB slave answers from
+the first cycle after reset.
+
+A request presented in the first cycle after reset is held by its low ready
+until initialisation ends and then proceeds normally. Because every tag entry
+is invalid, its line misses and is fetched from memory. An APB command written
+in the first cycle (a commit, and later a retirement, maintenance operation
+or scrubber enable) is recorded, shows busy, and starts only after every bank
+has initialised.
+
+ACE transactions
+----------------
+
+Decoding
+~~~~~~~~
+
+A read is decoded from ``ace_arbar``, ``ace_ardomain`` and ``ace_arsnoop``.
+Domains 01 and 10 (inner and outer shareable) are treated alike.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 14 52
+
+   * - ARBAR
+     - ARDOMAIN
+     - ARSNOOP
+     - Transaction
+   * - 00
+     - 00 or 11
+     - 0000
+     - ReadNoSnoop
+   * - 00
+     - 01 or 10
+     - 0001
+     - ReadShared
+   * - 00
+     - 01 or 10
+     - 0111
+     - ReadUnique
+   * - 00
+     - 01 or 10
+     - 1011
+     - CleanUnique
+   * - 00
+     - 01 or 10
+     - 1100
+     - MakeUnique
+   * - 00
+     - 00, 01 or 10
+     - 1000
+     - CleanShared
+   * - 00
+     - 00, 01 or 10
+     - 1001
+     - CleanInvalid
+   * - 00
+     - 00, 01 or 10
+     - 1101
+     - MakeInvalid
+   * - any other
+     -
+     -
+     - Unsupported (ReadOnce, ReadClean, ReadNotSharedDirty, DVM,
+       barriers and illegal combinations)
+
+A write is decoded from ``ace_awbar``, ``ace_awdomain`` and ``ace_awsnoop``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 14 52
+
+   * - AWBAR
+     - AWDOMAIN
+     - AWSNOOP
+     - Transaction
+   * - 00
+     - 00 or 11
+     - 000
+     - WriteNoSnoop
+   * - 00
+     - 00, 01 or 10
+     - 010
+     - WriteClean
+   * - 00
+     - 00, 01 or 10
+     - 011
+     - WriteBack
+   * - 00
+     - 01 or 10
+     - 100
+     - Evict
+   * - any other
+     -
+     -
+     - Unsupported (WriteUnique, WriteLineUnique, WriteEvict, barriers
+       and illegal combinations)
+
+Shapes
+~~~~~~
+
+A *full-line* request has LEN = 3 and SIZE = 4 (16 bytes). Its burst is
+either INCR with the address line aligned, or WRAP with the address 16-byte
+aligned, in which case the beats come in wrap order starting with the beat
+that holds the address.
+
+* ReadShared, ReadUnique and the five dataless transactions (CleanUnique,
+  MakeUnique, CleanShared, CleanInvalid, MakeInvalid) must be full-line
+  requests.
+* WriteBack, WriteClean and Evict must be full-line INCR requests with a
+  line-aligned address.
+* ReadNoSnoop and WriteNoSnoop may be INCR bursts of any SIZE up to 4 and any
+  LEN, as long as every byte they address lies in the line of the first
+  address. They may also be full-line WRAP requests. An unaligned start
+  address is allowed as in AXI.
+
+A FIXED burst, a WRAP burst that is not full-line, a SIZE above 4, or a
+request that breaks its rule above is answered SLVERR. Exclusive accesses
+(``ARLOCK``/``AWLOCK`` high) are performed as normal accesses and answered
+OKAY, never EXOKAY.
+
+Outcome of each transaction
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The L2 is inclusive, so every line an L1 holds is valid in the L2. For each
+line the L2 keeps a *holders* vector with one bit per core and an optional
+*owner*, the one core that may hold the line UniqueClean, UniqueDirty or
+SharedDirty. Both are supersets, because L1s drop clean lines silently. A
+line is *L2-dirty* when the L2 copy is newer than memory. The L2 never passes
+dirty data upstream. It takes dirty snoop data into its own array and marks
+its copy dirty.
+
+The table gives the result of a request from core ``c`` to line ``X``.
+Snoops go only to cores other than ``c``. A request that misses in the L2
+allocates a way from the ways ``c`` may use and reads the line from memory
+(see `Victims`_) before it completes, unless its row says otherwise. Every
+read response that carries data has four beats for full-line requests and
+LEN + 1 beats for ReadNoSnoop. Every dataless response is exactly one beat
+with ``ace_rlast`` high and ``ace_rdata`` zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 24 36 26
+
+   * - Request
+     - Snoops
+     - Result in the L2
+     - Response
+   * - ReadShared
+     - ReadShared to the owner, if any
+     - ``c`` added to holders. The owner stays owner only if it answers
+       IsShared = 1 and PassDirty = 0.
+     - Data, RRESP[3:2] = 10
+   * - ReadUnique
+     - CleanInvalid to every holder
+     - Holders = {c}, owner = c
+     - Data, RRESP[3:2] = 00
+   * - CleanUnique
+     - CleanInvalid to every holder
+     - Holders = {c}, owner = c. Dirty snoop data kept in the L2. A miss
+       allocates and fills from memory, because ``c`` may have lost its copy.
+     - One beat, 00
+   * - MakeUnique
+     - CleanInvalid to every holder
+     - Exactly as CleanUnique, including the fill on a miss
+     - One beat, 00
+   * - CleanShared
+     - CleanShared to every holder
+     - An L2-dirty line is written to memory and is clean afterwards.
+       Holders unchanged. A miss allocates nothing.
+     - One beat, 00, sent once memory holds the latest data
+   * - CleanInvalid
+     - CleanInvalid to every holder
+     - An L2-dirty line is written to memory. The line is then invalid in
+       the L2 and in every L1. A miss allocates nothing.
+     - One beat, 00, sent once memory holds the latest data
+   * - MakeInvalid
+     - MakeInvalid to every holder
+     - The line is invalidated in the L2 and every L1 without a write to
+       memory. A miss allocates nothing.
+     - One beat, 00
+   * - ReadNoSnoop
+     - ReadShared to the owner, if any
+     - Not recorded in the directory
+     - Data, RRESP[3:2] = 00
+   * - WriteNoSnoop
+     - CleanInvalid to every holder
+     - Bytes with strobe high written, line L2-dirty, holders empty
+     - BRESP OKAY
+   * - WriteBack
+     - none
+     - If ``c`` is the owner, bytes with strobe high written, line
+       L2-dirty, ``c`` removed from holders and owner
+     - BRESP OKAY
+   * - WriteClean
+     - none
+     - As WriteBack, but ``c`` stays holder and owner
+     - BRESP OKAY
+   * - Evict
+     - none
+     - ``c`` removed from holders, and from owner if it was
+     - BRESP OKAY
+
+Notes on the table:
+
+* A WriteBack or WriteClean from a core that is not the owner, and that no
+  pending snoop of the line is waiting on, is a protocol error. Its W beats
+  are taken, it is answered OKAY, and its data is dropped. A legal L1 never
+  does this.
+* Evict has no W beats. The block accepts it on AW alone.
+* A WriteNoSnoop miss may or may not read the line from memory before the
+  merge. Tests must not depend on which.
+* After MakeInvalid, the value of the line is the one memory held before, so
+  the testbench treats the line as undefined until it is written again.
+* For ReadNoSnoop with SIZE below 4, byte lanes outside the transfer carry no
+  defined value.
+* A B response means that the write is in the L2 (in its array or in the
+  MSHR that holds the line), not that memory has it. Only CleanShared and
+  CleanInvalid promise that memory is up to date.
+
+Snoop data is used as follows. CD data always replaces the L2 copy, and it
+makes the line L2-dirty when the response has PassDirty = 1. A response with
+IsShared = 0 or PassDirty = 1 clears the owner, and IsShared = 0 also clears
+the core from the holders. A response with IsShared = 1 and DataTransfer = 0
+from the owner means one of two things. If that core has a WriteBack or
+WriteClean to the line presented on AW or buffered in the block and not yet
+applied, the transaction waits for that write and takes its data. Otherwise
+the owner was clean and the L2 copy is current, so nothing is awaited.
+
+After a WriteClean merges into a transaction that is holding the line, the
+writer keeps its holder bit, and stays owner if it was, unless that
+transaction's own snoop invalidated it. Only a WriteBack or Evict removes the
+writer.
+
+Errors and unsupported requests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An unsupported or malformed request changes no state, sends no snoop and
+causes no memory traffic. It is answered SLVERR with the beat count it asked
+for:
+
+* a read with ARBAR not zero, ARSNOOP equal to 1110 or 1111 (DVM), or
+  ARSNOOP equal to one of the dataless codes (1000, 1001, 1011, 1100, 1101)
+  gets exactly one R beat,
+* any other read gets ARLEN + 1 beats,
+* a write with AWBAR not zero or AWSNOOP = 100 has no W beats, and any other
+  write has AWLEN + 1 W beats, which the block takes and drops before its
+  single B.
+
+Every SLVERR read beat has RRESP[3:2] = 00 and ``ace_rdata`` zero. In
+addition, the following give SLVERR:
+
+* a memory read error while filling the line, for the requester and for
+  every request merged onto that fill, with no allocation,
+* a request that misses in a set marked failed by a tag double-bit error
+  (`Array errors`_), until the next reset,
+* the data-error cases of `Array errors`_.
+
+An SLVERR response never changes the directory.
+
+Flow control and ordering per port
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Responses on R are returned in AR acceptance order for each ARID, and
+responses on B in AW acceptance order for each AWID. Transactions with
+different IDs may complete in any order. Read and write channels are not
+ordered against each other. The beats of one read response are sent in
+order, and no beat of another response is sent between them, although
+``ace_rvalid`` may drop between beats.
+
+A port holds up to ``READ_SLOTS`` reads (dataless requests included) and
+``WRITE_BUFS`` writes in flight, and holds its ready low when it is full or
+busy. One write buffer entry per port is reserved for WriteBack, WriteClean
+and Evict, so WriteNoSnoop can occupy at most ``WRITE_BUFS - 1`` entries. The
+class is chosen from AWSNOOP when the AW is accepted, and a buffered
+WriteBack, WriteClean or Evict may be dispatched past WriteNoSnoops that are
+blocked. The block may hold ``ace_wready`` low until the AW of the burst has
+been accepted.
+
+The port sends at most one request per line to the banks at a time, for
+NoSnoop traffic too. Two writes from one port to one line take effect in AW
+acceptance order. A read and a write from one port to one line, both
+outstanding, may be performed in either order, and the read sees either none
+or all of the bytes of the write, never a mix.
+
+Snoops
+------
+
+The block issues four snoop types. ``ace_acaddr`` is always line aligned and
+every snoop asks about a whole line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 70
+
+   * - Snoop
+     - ACSNOOP
+     - Issued for
+   * - ReadShared
+     - 0001
+     - ReadShared and ReadNoSnoop to a line with an owner other than the
+       requester
+   * - CleanShared
+     - 1000
+     - CleanShared, and set/way or address-range clean (planned)
+   * - CleanInvalid
+     - 1001
+     - ReadUnique, CleanUnique, MakeUnique, WriteNoSnoop, CleanInvalid,
+       back-invalidation of a victim, retirement and clean-and-invalidate
+       maintenance (planned)
+   * - MakeInvalid
+     - 1101
+     - MakeInvalid, and set/way or address-range invalidate (planned)
+
+A back-invalidation goes to every holder of the victim line, including the
+core whose miss caused the eviction. The directory is a superset, so a snoop
+may reach a core that no longer holds the line, which answers from state I.
+
+Several snoops to different lines can be outstanding at one core. The block
+never has two snoops to one line outstanding at one core. CR responses must
+come in AC order, and CD bursts in the order of the CR responses that have
+DataTransfer set. A CD burst is four beats with ``ace_cdlast`` on the fourth.
+The block reserves room for the data before it sends a snoop, so it never
+waits for anything the L1 is waiting for before it accepts CR and CD. It may
+still hold ``ace_crready`` or ``ace_cdready`` low for a few cycles.
+
+L1 obligations
+~~~~~~~~~~~~~~
+
+The block relies on the following from each L1, in addition to the ACE rules.
+
+* At most one transaction per line is outstanding at a core at any time.
+* RACK is given once for every read, dataless ones included, after its last
+  beat, in the order the reads completed. WACK is given once after every B,
+  in B order.
+* A core never issues ReadNoSnoop or WriteNoSnoop to a line it holds.
+* A snooped core that holds the line dirty (UniqueDirty or SharedDirty)
+  answers with DataTransfer = 1, except in the next case.
+* A WriteBack or WriteClean counts as outstanding from the cycle its
+  ``ace_awvalid`` is first asserted until its B. A snoop to the line in that
+  time is answered IsShared = 1, DataTransfer = 0, and the data travels with
+  the write. A write-back that the L1 has not yet presented on AW must be
+  cancelled or answered with the data, as the line is still in its cache.
+* The Error bit of CRRESP is zero. The block does not use it.
+* The L1 answers every snoop without waiting for any of its own outstanding
+  transactions.
+* A core whose copy is invalidated by a snoop while its CleanUnique or
+  MakeUnique to the line is outstanding ends that transaction without a copy
+  (state I), or may then write the full line and hold it UniqueDirty.
+
+Holds and replay around responses
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A read response is committed to the L1 when its first beat is sent. The block
+gives these guarantees to every core ``c`` and line ``X``:
+
+* No snoop to ``X`` is sent to ``c`` from the first R beat of a read of ``X``
+  by ``c`` until ``c`` gives the RACK for it.
+* No snoop to ``X`` is sent to ``c`` from the B of a write of ``X`` by ``c``
+  until ``c`` gives the WACK for it.
+* No R beat of a read of ``X`` is sent to ``c`` while a snoop of ``X`` to
+  ``c`` waits for its CR.
+
+These holds are per line and never delay snoops to other lines.
+
+If the block has to snoop ``c`` for ``X`` while ``c`` has a read of ``X``
+whose response has not started, that response is discarded and the read is
+performed again after the snooping transaction ends. The discarded response
+is never seen. What the L1 sees is a snoop to ``X`` while its read of ``X``
+is outstanding, answered from its current state (I for a ReadShared or
+ReadUnique, the shared copy for a CleanUnique or MakeUnique), followed later
+by the response of the repeated read, which reflects every effect of the
+snoop. For example, core 0 has ReadShared ``X`` outstanding and core 1's
+ReadUnique ``X`` invalidates core 0 with CleanInvalid. Core 0 answers from I,
+core 1 gets the line, and core 0's ReadShared then snoops core 1 and returns
+core 1's data with IsShared = 1. The repeated read keeps its place in the
+per-ID order of its port. A read can be repeated more than once, but each
+repetition follows a transaction that made progress.
+
+Requests that meet
+------------------
+
+The bank that owns a line orders everything on it and runs one transaction
+per line at a time. A request that finds its line busy waits and is woken
+when the line is released. While it waits, at most one transaction from each
+other source (every other port and the internal engines) is performed on the
+line ahead of it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Situation
+     - Outcome
+   * - Two cores request one line
+     - Performed one after the other. Which goes first is free. The result
+       is that of that serial order.
+   * - Read and write of one line from one port
+     - Order free, the read sees all or none of the write (see above)
+   * - Two writes to one line from one port
+     - AW acceptance order
+   * - Snoop meets the snooped core's outstanding WriteBack or WriteClean of
+       the line
+     - The core answers IsShared = 1 without data. The snooping transaction
+       waits for the write, which is never refused on a busy line, and
+       gives its data to the requester. The B of the write may come before
+       or after the snooping transaction ends.
+   * - Snoop meets the snooped core's outstanding Evict of the line
+     - The Evict merges and removes the core. Nothing is awaited.
+   * - Owner answers IsShared = 1 without data and has no write of the line
+       outstanding
+     - The owner was clean, the L2 copy is used, nothing is awaited
+   * - Snoop meets an unsent read response of the snooped core for the line
+     - Response discarded and read repeated (see above)
+   * - Request to a line that is being evicted
+     - The request waits until the eviction has ended, then misses and
+       refetches the line. Its memory read waits for the B of the
+       write-back.
+   * - Back-invalidation meets CleanUnique or MakeUnique from the same core
+     - The core sees CleanInvalid while its request is outstanding. The
+       request later misses, fills from memory and answers OKAY, and the
+       L1 follows its obligation above.
+   * - Misses to one set with no allowable way free
+     - The request waits and is woken by any release of a reservation in
+       that set, a fill, a failed fill or an ended eviction alike
+   * - Fill fails with a memory error while other requests wait for its way
+     - Requester gets SLVERR, the way is released and the waiters retry
+   * - Mask commit while an MSHR holds a victim the new mask forbids
+     - The fill lands in the reserved way. The commit is done when no such
+       reservation is left, and every later victim lies in the new masks.
+   * - WriteNoSnoops fill a port's write buffer and an eviction needs that
+       port's WriteBack
+     - The WriteBack takes the reserved entry and is dispatched past them
+   * - Memory read of a line with a write-back of it pending
+     - AR held until the B of the write-back
+   * - Two write-backs of one line
+     - Never in flight together. The second AW waits for the first B.
+   * - Request meets a set/way or range maintenance operation, or the way
+       walker, on one line (planned)
+     - Performed one after the other, order free
+   * - Way walker reaches a set whose fill into the retiring way is
+       outstanding (planned)
+     - The set is visited again after the fill lands, and the line is then
+       evicted
+   * - Scrubber correction meets a newer write to the line (planned)
+     - The correction is a second pass that holds the line, so the newer
+       data is never overwritten
+   * - Commit and retirement at once (planned)
+     - Both proceed. A retired or retiring way is never allocated, whatever
+       the masks say.
+   * - Command written before initialisation ends
+     - Held, shows busy, then runs
+
+Victims
+-------
+
+A miss of core ``c`` allocates in the ways allowed by ``MASK_ACTIVE[c]``,
+minus retired and retiring ways and every way of the set that another
+transaction holds or has reserved. An invalid allowed way is always taken
+before a valid one. Among valid ways the choice is a tree pseudo-LRU hint,
+which tests must not predict. The victim's tag entry stays valid until its
+eviction has ended, so inclusion holds in the tag array at every cycle. The
+eviction back-invalidates the victim's holders with CleanInvalid. If the line
+is L2-dirty, or a holder returns dirty data, the line is written to memory
+once, with the newest data, after every snoop response is in.
+
+A core whose working set fits in ways that no other core may allocate keeps
+its lines while other cores stream, because allocation never leaves the
+requester's mask.
+
+AXI4 master
+-----------
+
+Every memory transaction is a full line: address line aligned, LEN 3, SIZE 4
+(16 bytes), INCR, and for writes all strobes set. Reads carry
+``{bank, MSHR}`` and writes ``{bank, write-back entry}`` as their ID,
+zero-extended to ``MEM_ID_W``, so an ID is never reused before its previous
+transaction has ended.
+
+* At most one write per line is in flight, from its AW until its B.
+* An AR for a line is not issued while a write-back of that line is pending,
+  from the creation of the write-back entry until its B.
+* W beats follow AW order without interleaving.
+* ``mem_rready`` and ``mem_bready`` may be low at times. The memory must
+  accept W beats before or after their AW, as in AXI.
+
+A read error on any beat (SLVERR or DECERR) fails the fill as described in
+`Errors and unsupported requests`_. A write error on B releases the
+write-back entry. Once the error log is built, the line address is also put
+on the lost-line list and reported as an uncorrectable error (planned).
+
+Arrays
+------
+
+The testbench reads and flips bits of the SRAM models through a back door.
+Every array has one row per index, and rows are laid out as below.
+
+Tag array
+~~~~~~~~~
+
+Each bank has one tag row per set (row index = set). A row holds
+``NUM_WAYS`` code words, way ``w`` at bits ``[w*TAG_CODE_W +: TAG_CODE_W]``.
+A code word is ``{check, entry}``, with the check bits on top, and the entry
+fields are, from the most significant bit:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 24 14 14 14 16
+
+   * - Field
+     - Meaning
+     - Large
+     - Small
+     - Formal
+     - Width
+   * - tag
+     - Address tag
+     - [26:9]
+     - [23:6]
+     - [29:6]
+     - ``TAG_W``
+   * - valid
+     - Line present
+     - [8]
+     - [5]
+     - [5]
+     - 1
+   * - dirty
+     - L2-dirty
+     - [7]
+     - [4]
+     - [4]
+     - 1
+   * - holders
+     - Bit ``c`` for core ``c``
+     - [6:3]
+     - [3:2]
+     - [3:2]
+     - ``NUM_CORES``
+   * - owner_valid
+     - An owner is recorded
+     - [2]
+     - [1]
+     - [1]
+     - 1
+   * - owner
+     - Owner core number
+     - [1:0]
+     - [0]
+     - [0]
+     - ``CORE_W``
+   * - check
+     - Hsiao check bits
+     - [33:27]
+     - [29:24]
+     - [36:30]
+     - ``TAG_CHECK_W``
+
+This gives code words of 34, 30 and 37 bits and rows of 544, 240 and 148
+bits. The line address of a valid entry is ``{tag, set, bank}`` followed by
+six zero bits (the formal build has no bank field). In the large build each bank's tag array is 17
+RM_IHPSG13_2P_64x32 macros side by side, and bit ``b`` of a row is bit
+``b mod 32`` of macro ``b / 32``.
+
+Entries of retired ways are ignored by lookup and by error checks.
+
+Data array
+~~~~~~~~~~
+
+Each bank has one data row per line, at row index ``{set, way}``, that is
+``set * NUM_WAYS + way``. A row is 576 bits: ``{check bytes [575:512], data
+[511:0]}``. The 64-bit word ``i`` of the line (bytes ``8i`` to ``8i+7``) is
+``data[64*i +: 64]`` with its check byte at ``[512 + 8*i +: 8]``. In the large
+and small builds each bank's data array is 9 RM_IHPSG13_1P_1024x64 macros
+side by side, macro ``k`` holding row bits ``[64*k +: 64]``, so macros 0 to 7
+hold the data words and macro 8 the check bytes.
+
+SECDED code
+~~~~~~~~~~~
+
+Tag entries and data words use a Hsiao code with ``r`` check bits: 8 per
+64-bit data word, 7 per tag entry in the large and formal builds and 6 in the
+small build. The parity-check matrix H has one ``r``-bit column per code
+bit.
+
+* Data bit ``i`` (bit ``i`` of the entry or the word) has as its column the
+  ``i``-th ``r``-bit vector of odd weight 3 or more, counting from 0, with
+  the vectors ordered by weight and then by numeric value. For ``r`` = 8 this
+  starts 0x07, 0x0B, 0x0D, 0x0E, 0x13 and, after the 56 vectors of weight 3,
+  continues 0x1F, 0x2F, 0x37, 0x3B, 0x3D, 0x3E, 0x4F, 0x57.
+* Check bit ``j`` has the unit vector with bit ``j`` set.
+* Check bit ``j`` is the XOR of the data bits whose column has bit ``j``
+  set.
+
+On a read the syndrome is the stored check bits XOR the check bits computed
+from the stored data. A zero syndrome is clean. A syndrome equal to the
+column of one code bit is a single-bit error in that bit, which is corrected
+(a check-bit error leaves the data as read). Every other nonzero syndrome is
+uncorrectable. The all-zero entry and word have zero check bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Value
+     - r
+     - Check bits
+   * - Data word 0x0000_0000_0000_0001
+     - 8
+     - 0x07
+   * - Data word 0x8000_0000_0000_0000
+     - 8
+     - 0x57
+   * - Data word 0xFFFF_FFFF_FFFF_FFFF
+     - 8
+     - 0xD8
+   * - Data word 0x0123_4567_89AB_CDEF
+     - 8
+     - 0x42
+   * - Large tag entry 0x557_9BAE (tag 0x2ABCD, valid, dirty, holders
+       0101, owner 2)
+     - 7
+     - 0x04, code word 0x2_5579_BAE
+
+Other arrays
+~~~~~~~~~~~~
+
+In the large build each bank keeps its MSHR line buffers in 4
+RM_IHPSG13_2P_64x32 macros (64 rows of 128 bits, one row per beat). Arrays of
+4,096 bits or less, such as the small build's line buffers and the pseudo-LRU
+bits, are kept in flops. The pseudo-LRU bits are a replacement hint and have
+no check bits. Neither is part of the back-door format.
+
+Array errors
+~~~~~~~~~~~~
+
+The codes, correction on read and the handling of tag errors are built. The
+data double-bit handling, the lost-line list, the scrubber, the error log and
+the interrupts are planned, and the behaviour listed for them is what they
+will do.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 54 12
+
+   * - Event
+     - Outcome
+     - State
+   * - Single-bit error in a tag entry
+     - The operation is repeated from the corrected row, which the bank holds
+       in a register while the set stays blocked, and the corrected row is
+       written back. A stuck bit costs every access to the set one repeat but
+       never stops progress.
+     - Built
+   * - Double-bit error in a tag entry of a non-retired way
+     - The set is marked failed. The request that found it, and every later
+       request that misses in that set, is answered SLVERR with no state
+       change until the next reset. Hits in the other ways of the set are
+       served. Logged with bank, set and way, fatal interrupt.
+     - Built, log and interrupt planned
+   * - Single-bit error in a data word
+     - Corrected data is delivered, the corrected line is written back by a
+       second pass that holds the line, logged, corrected interrupt
+     - Correction built, rest planned
+   * - Double-bit error, clean line
+     - The line is refetched from memory and the request completes normally.
+       Logged.
+     - Planned
+   * - Double-bit error, L2-dirty line, on a read
+     - Every beat is SLVERR, the line is left in place so later reads fail
+       too, logged, uncorrectable interrupt
+     - Planned
+   * - Double-bit error in a word that a partial write merges into
+     - A failed word is never re-encoded. An L2-dirty line fails the write
+       with SLVERR. A clean line is refetched and the write then merged.
+     - Planned
+   * - Double-bit error in a dirty line being evicted, walked or cleaned
+     - The line is not written to memory. Its address goes on the bank's
+       lost-line list, and reads of it are answered SLVERR until software
+       clears the entry. Logged, uncorrectable interrupt.
+     - Planned
+   * - Lost-line list full
+     - The overflow bit is set and the fatal interrupt raised, because a
+       later read of the lost line could return stale data
+     - Planned
+
+Registers
+---------
+
+Registers are 32 bits at 12-bit byte offsets. Unmapped offsets and bits read
+zero, writes to them and to read-only fields are ignored, and PSLVERR is
+always low. W1C fields clear when written with 1. Per-core registers of cores
+at or above ``NUM_CORES`` read zero and ignore writes, and way-mask bits at or
+above ``NUM_WAYS`` read zero. The State column says whether the register is
+in the current RTL (built) or belongs to later work (planned). A planned
+register reads zero until it is built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 10 18 10 30
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - State
+     - Purpose
+   * - 0x000
+     - ID
+     - RO
+     - 0x464C_3201
+     - Built
+     - Block identifier
+   * - 0x004
+     - BUILD
+     - RO
+     - 0x4010_4410 large, 0x8008_2208 small, 0x0404_1204 formal
+     - Built
+     - Build parameters
+   * - 0x008
+     - STATUS
+     - RO
+     - 0
+     - Built
+     - Initialisation and engine status
+   * - 0x010 + 4c
+     - MASK_SHADOW[c]
+     - RW
+     - All ways
+     - Built
+     - Allocation mask to be committed
+   * - 0x020 + 4c
+     - MASK_ACTIVE[c]
+     - RO
+     - All ways
+     - Built
+     - Allocation mask in force
+   * - 0x030
+     - COMMIT
+     - WO
+     -
+     - Built
+     - Commit the shadow masks
+   * - 0x034
+     - COMMIT_STATUS
+     - RO, W1C
+     - 0
+     - Built
+     - Commit progress
+   * - 0x040
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - Planned
+     - Interrupt causes
+   * - 0x044
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - Planned
+     - Interrupt enables
+   * - 0x048
+     - UNSUPPORTED
+     - W1C
+     - 0
+     - Planned
+     - Sticky unsupported-request status
+   * - 0x050
+     - RETIRE
+     - WO
+     -
+     - Planned
+     - Retire a way
+   * - 0x054
+     - RECOMMISSION
+     - WO
+     -
+     - Planned
+     - Return a retired way to use
+   * - 0x058
+     - RETIRED
+     - RO
+     - 0
+     - Planned
+     - Retired ways
+   * - 0x05C
+     - RETIRE_STATUS
+     - RO, W1C
+     - 0
+     - Planned
+     - Retirement progress
+   * - 0x060
+     - MAINT_CMD
+     - WO
+     -
+     - Planned
+     - Start a maintenance operation
+   * - 0x064
+     - MAINT_SETWAY
+     - RW
+     - 0
+     - Planned
+     - Target of a set/way operation
+   * - 0x068
+     - MAINT_START
+     - RW
+     - 0
+     - Planned
+     - First line of a range operation
+   * - 0x06C
+     - MAINT_END
+     - RW
+     - 0
+     - Planned
+     - Last line of a range operation
+   * - 0x070
+     - MAINT_STATUS
+     - RO, W1C
+     - 0
+     - Planned
+     - Maintenance progress
+   * - 0x080
+     - SCRUB_CTRL
+     - RW
+     - 0
+     - Planned
+     - Scrubber enable
+   * - 0x084
+     - SCRUB_INTERVAL
+     - RW
+     - 0x0000_1000
+     - Planned
+     - Cycles between scrub reads in a bank
+   * - 0x088
+     - WALK_RATE
+     - RW
+     - 0x0000_0008
+     - Planned
+     - Cycles between way-walker operations in a bank
+   * - 0x090
+     - ERR_STATUS
+     - W1C
+     - 0
+     - Planned
+     - Error log status
+   * - 0x094
+     - ERR_INFO
+     - RO
+     - 0
+     - Planned
+     - First error, location and class
+   * - 0x098
+     - ERR_ADDR
+     - RO
+     - 0
+     - Planned
+     - First error, line address
+   * - 0x09C
+     - ERR_CORRECTED
+     - RW
+     - 0
+     - Planned
+     - Corrected-error counter
+   * - 0x0A0
+     - ERR_UNCORRECTABLE
+     - RW
+     - 0
+     - Planned
+     - Uncorrectable-error counter
+   * - 0x0B0
+     - LOST_SELECT
+     - RW
+     - 0
+     - Planned
+     - Lost-line list entry to read or clear
+   * - 0x0B4
+     - LOST_ENTRY
+     - RO
+     - 0
+     - Planned
+     - Selected lost-line entry
+   * - 0x0B8
+     - LOST_CLEAR
+     - WO
+     -
+     - Planned
+     - Clear lost-line entries
+   * - 0x0BC
+     - LOST_STATUS
+     - RO, W1C
+     - 0
+     - Planned
+     - Lost-line list status
+
+Built registers
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 12 56
+
+   * - Register
+     - Bits
+     - Access
+     - Field
+   * - BUILD
+     - [7:0]
+     - RO
+     - Ways
+   * -
+     - [11:8]
+     - RO
+     - Cores
+   * -
+     - [15:12]
+     - RO
+     - Banks
+   * -
+     - [23:16]
+     - RO
+     - MSHRs per bank
+   * -
+     - [31:24]
+     - RO
+     - Sets per bank (128 in the small build reads 0x80)
+   * - STATUS
+     - [0]
+     - RO
+     - ``init_done``, every bank has initialised its tags
+   * -
+     - [1]
+     - RO
+     - ``commit_busy``
+   * -
+     - [2]
+     - RO
+     - ``retire_busy``, a retirement is running (stays 0 until built)
+   * -
+     - [3]
+     - RO
+     - ``maint_busy``, a maintenance operation is running (stays 0 until
+       built)
+   * - MASK_SHADOW[c]
+     - [NUM_WAYS-1:0]
+     - RW
+     - Bit ``w`` allows core ``c`` to allocate in way ``w``
+   * - MASK_ACTIVE[c]
+     - [NUM_WAYS-1:0]
+     - RO
+     - Masks in force
+   * - COMMIT
+     - [0]
+     - WO
+     - Write 1 to commit every shadow mask at once
+   * - COMMIT_STATUS
+     - [0]
+     - RO
+     - ``busy``
+   * -
+     - [1]
+     - W1C
+     - ``done``, the last commit completed
+   * -
+     - [2]
+     - W1C
+     - ``rejected``, the last commit was refused
+
+A commit takes the shadow masks of every core together. It is rejected, and
+the active masks stay as they were, if any core below ``NUM_CORES`` would be
+left with no allowed way that is neither retired nor retiring, or if it is
+written while an earlier commit is still busy. Otherwise ``MASK_ACTIVE``
+takes the new masks when the commit starts and ``busy`` is high until every
+bank has applied them and none of the ways reserved under the old masks is
+still waiting for its fill. ``done`` is then set. Before ``done``, a line may
+still land in a way that only the old mask allowed. After it, no line is
+allocated outside ``MASK_ACTIVE``. A commit can finish within a few cycles, so
+software must not expect to see ``busy`` high.
+
+Planned registers
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 12 56
+
+   * - Register
+     - Bits
+     - Access
+     - Field
+   * - IRQ_STATUS, IRQ_ENABLE
+     - [0]
+     - W1C, RW
+     - Corrected error, tag or data
+   * -
+     - [1]
+     - W1C, RW
+     - Uncorrectable error (data double-bit, memory read or write error,
+       lost line)
+   * -
+     - [2]
+     - W1C, RW
+     - Fatal error (tag double-bit, lost-line list overflow)
+   * -
+     - [3]
+     - W1C, RW
+     - Unsupported request answered SLVERR
+   * -
+     - [4], [5]
+     - W1C, RW
+     - Commit done, commit rejected
+   * -
+     - [6], [7]
+     - W1C, RW
+     - Retirement or recommission done, rejected
+   * -
+     - [8], [9]
+     - W1C, RW
+     - Maintenance done, rejected
+   * - UNSUPPORTED
+     - [NUM_CORES-1:0]
+     - W1C
+     - Core ``c`` had an unsupported or malformed read
+   * -
+     - [16+NUM_CORES-1:16]
+     - W1C
+     - Core ``c`` had an unsupported or malformed write
+   * - RETIRE, RECOMMISSION
+     - [3:0]
+     - WO
+     - Way number, writing starts the operation
+   * - RETIRED
+     - [NUM_WAYS-1:0]
+     - RO
+     - Bit ``w`` set once way ``w`` is retired, until recommissioned
+   * - RETIRE_STATUS
+     - [0]
+     - RO
+     - ``busy``, a retirement is walking the cache
+   * -
+     - [1]
+     - W1C
+     - ``done``
+   * -
+     - [2]
+     - W1C
+     - ``rejected``
+   * -
+     - [3]
+     - W1C
+     - ``error``, a dirty line with a double-bit error was lost in the walk
+   * -
+     - [19:16]
+     - RO
+     - Way of the last accepted command
+   * - MAINT_CMD
+     - [1:0]
+     - WO
+     - Operation: 1 clean, 2 invalidate, 3 clean and invalidate, 0 rejected
+   * -
+     - [4]
+     - WO
+     - Scope: 0 set/way, 1 address range
+   * - MAINT_SETWAY
+     - [3:0]
+     - RW
+     - Way
+   * -
+     - [14:8]
+     - RW
+     - Set within the bank
+   * -
+     - [17:16]
+     - RW
+     - Bank
+   * -
+     - [31]
+     - RW
+     - Every set and way of the cache, the other fields ignored
+   * - MAINT_START, MAINT_END
+     - [31:6]
+     - RW
+     - Line addresses of the first and last line, both included
+   * - MAINT_STATUS
+     - [0], [1], [2], [3]
+     - RO, W1C
+     - ``busy``, ``done``, ``rejected``, ``error`` as in RETIRE_STATUS
+   * - SCRUB_CTRL
+     - [0]
+     - RW
+     - Scrubber enable
+   * - SCRUB_INTERVAL
+     - [23:0]
+     - RW
+     - Cycles between scrub reads in each bank, values below 16 act as 16
+   * - WALK_RATE
+     - [7:0]
+     - RW
+     - Cycles between way-walker operations in each bank, values below 8
+       act as 8
+   * - ERR_STATUS
+     - [0]
+     - W1C
+     - ``valid``, the first error is captured. Clearing it rearms the log.
+   * -
+     - [1]
+     - W1C
+     - ``overflow``, another error came while ``valid`` was set
+   * - ERR_INFO
+     - [2:0]
+     - RO
+     - Class: 0 corrected, 1 double-bit in a clean line, 2 double-bit in a
+       dirty line, 3 tag double-bit, 4 memory read error, 5 memory write
+       error
+   * -
+     - [5:4]
+     - RO
+     - Array: 0 tag, 1 data, 2 memory
+   * -
+     - [9:8]
+     - RO
+     - Bank
+   * -
+     - [19:16]
+     - RO
+     - Way
+   * -
+     - [30:24]
+     - RO
+     - Set
+   * - ERR_ADDR
+     - [31:6]
+     - RO
+     - Line address, zero for a tag double-bit error
+   * - ERR_CORRECTED, ERR_UNCORRECTABLE
+     - [31:0]
+     - RW
+     - Saturating counts of corrected and uncorrectable errors, any write
+       clears
+   * - LOST_SELECT
+     - [1:0]
+     - RW
+     - Entry, four per bank
+   * -
+     - [9:8]
+     - RW
+     - Bank
+   * - LOST_ENTRY
+     - [0]
+     - RO
+     - Entry valid
+   * -
+     - [31:6]
+     - RO
+     - Lost line address
+   * - LOST_CLEAR
+     - [0]
+     - WO
+     - Clear the selected entry
+   * -
+     - [1]
+     - WO
+     - Clear every entry of every bank
+   * - LOST_STATUS
+     - [NUM_BANKS-1:0]
+     - RO
+     - Bank has at least one entry
+   * -
+     - [8]
+     - W1C
+     - ``overflow``, a line was lost while its bank's list was full
+
+Retirement removes the way from allocation for every core at once, without
+changing ``MASK_ACTIVE``. The way walker then visits every set of every bank.
+It back-invalidates a valid line in the way with CleanInvalid, writes it to
+memory if it is dirty, and invalidates it. ``RETIRED`` and ``done`` are set
+when every bank has finished. A retirement is rejected if a retirement or
+maintenance operation is running, the way is already retired, or some core
+would be left with no allowed way. Recommissioning clears the retired bit at
+once, so cores whose mask includes the way allocate into it again. It is
+rejected while a retirement is running or if the way is not retired.
+
+A maintenance operation walks one entry, every entry, or the lines of an
+address range. Clean writes dirty lines to memory and keeps them, invalidate
+drops lines without writing them, and clean and invalidate does both. L1
+copies are snooped with CleanShared, MakeInvalid and CleanInvalid
+respectively. An operation is rejected if the walker is busy, the operation
+code is 0, or ``MAINT_END`` is below ``MAINT_START``. A range larger than the
+cache is walked by set and way with an address compare.
+
+Interrupts
+~~~~~~~~~~
+
+Each interrupt output is high while any of its ``IRQ_STATUS`` bits is set
+together with the matching ``IRQ_ENABLE`` bit: ``irq_corrected`` for bit 0,
+``irq_uncorrectable`` for bits 1 and 3, ``irq_fatal`` for bit 2 and
+``irq_maint`` for bits 4 to 9. Until the interrupt registers are built, the
+four outputs stay low.
+
+Performance limits
+------------------
+
+Cycle 0 below is the rising edge at which a request's AR handshake happens.
+The test signals it measures are ``ace_rvalid`` with ``ace_rready`` held high.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 46 24
+
+   * - Limit
+     - Conditions
+     - Required (design)
+   * - Unloaded read hit, first beat
+     - ReadShared or ReadNoSnoop to a valid line with no owner other than
+       the requester, no other traffic in the block
+     - By cycle 6 (cycle 5)
+   * - Hit bandwidth, large build
+     - Four cores stream ReadShared hits to random lines with no owner,
+       each keeping its read slots full, over at least 4,000 cycles
+     - At least 85% of 4 beats per cycle, that is 3.4 beats per cycle
+   * - Commit stall
+     - Commits while other cores run miss traffic
+     - No request delayed by more than 16 cycles by a commit (one bubble
+       per bank)
+   * - Way retirement, large build (planned)
+     - Use case 1 traffic on every core, one way retired
+     - ``RETIRE_STATUS.done`` within 2,000 cycles of the APB write
+   * - Bandwidth during retirement, large build (planned)
+     - Same traffic, beats per cycle compared with the same seed without
+       retirement
+     - At most 15% lower
+
+Retiring a fully dirty way of the large build writes 1,024 beats on the one
+AXI W channel, so the 2,000-cycle limit holds only if the traffic itself uses
+less than about 45% of that channel. The retirement tests report the
+workload and its W load with the result.
