@@ -1,0 +1,504 @@
+Faridabad-L2 architecture
+=========================
+
+Faridabad-L2 is a set of identical banks behind one ingress unit per core
+port. A bank owns every line whose address maps to it, so it is the one place
+where transactions on a line are ordered, where the directory entry of the
+line lives and where its misses, snoops and evictions are tracked. The banks
+share one snoop port per core and one AXI4 master. Everything runs on ``clk``
+at 80 MHz with one synchronous reset, so there is no clock-domain crossing
+anywhere. What the ports and registers show is specified in the interface
+document, and this one explains how we get there.
+
+.. code-block:: text
+
+     core 0..3 ACE                                        APB4
+         |                                                 |
+   +-----v------+   requests    +-------------------+  +---v---+
+   |  ingress   |-------------->|  bank 0..3        |  | regs  |
+   | (per port) |<--------------|  arbiter, P0..P3  |<-+ and   |
+   +-----^------+   responses   |  directory, MSHRs |  | reconf|
+         |                      |  victim, arrays   |  +-------+
+   +-----v------+   snoops      |                   |
+   | snoop port |<------------->|                   |
+   | (per core) |               +---------+---------+
+   +------------+                         |
+                                    +-----v------+
+                                    | AXI master |---> memory
+                                    +------------+
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 28 16 36
+
+   * - Unit
+     - Modules (``fl2_`` prefix)
+     - Instances, large
+     - Job
+   * - Ingress
+     - ingress
+     - one per port
+     - AR, AW and W acceptance, bank steering, read slots, write buffers,
+       per-ID R and B order, RACK and WACK tracking, replay
+   * - Bank pipeline
+     - bank, bank_pipe, bank_arb, plru
+     - one per bank
+     - Arbitration, tag and directory lookup, same-set blocking, victim
+       choice, responses
+   * - Directory and snoop engine
+     - dir, snoop_engine, snoop_port
+     - engine per bank, port per core
+     - Directory next state, snoop fan-out, CR and CD collection
+   * - MSHR tracker
+     - mshr
+     - one per bank
+     - Line CAM, one transaction per line, merging, waiters and wake-ups,
+       way reservations, line buffer
+   * - Victim path
+     - victim, axi_master
+     - victim per bank, one master
+     - Back-invalidation, write-back buffer, AXI arbitration, read against
+       pending write-back check
+   * - Array controller
+     - array_ctrl, secded_enc, secded_dec, scrubber, err_log
+     - one per bank, one log
+     - RAMs behind wrappers, SECDED, correction, scrubbing and logging
+   * - Reconfiguration and maintenance
+     - reconfig, way_walker
+     - one engine, walker per bank
+     - Shadow masks, per-bank commit, retirement, maintenance walks
+   * - Registers
+     - regs
+     - one
+     - APB4 slave, register file, interrupts
+
+Units talk through the SystemVerilog interfaces in ``rtl/if``, and the top
+level ``fl2_top`` has flat ports. Every unit is written for the large, small
+and formal builds. The formal build has one bank and two cores, so nothing may
+assume more than one bank or more than two cores.
+
+Arrays and macros
+-----------------
+
+Every RAM sits behind ``fl2_sram_1p`` or ``fl2_sram_2p``. The wrappers map an
+array of more than 4,096 bits onto IHP SG13G2 macros and keep a smaller one in
+flops, because the flow refuses to infer a memory over that size.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 34 18 26
+
+   * - Array
+     - Per bank, large build
+     - Wrapper
+     - Macros per bank
+   * - Tag, state and directory
+     - 64 rows of 16 x 34 bits (544)
+     - ``fl2_sram_2p``
+     - 17 x RM_IHPSG13_2P_64x32
+   * - Data
+     - 1,024 rows of 576 bits, row ``{set, way}``
+     - ``fl2_sram_1p``
+     - 9 x RM_IHPSG13_1P_1024x64
+   * - MSHR line buffer
+     - 64 rows of 128 bits (16 lines of 4 beats)
+     - ``fl2_sram_2p``
+     - 4 x RM_IHPSG13_2P_64x32
+   * - Pseudo-LRU state
+     - 15 bits per set
+     - flops
+     - none
+
+The small build has the same data array (128 sets of 8 ways is again 1,024
+rows), a 128-row tag array of 240 bits, and line buffers small enough for
+flops. The tag two-port macro has a read port for lookups and a write port
+for updates, so a lookup never waits for a tag write. The data macro takes
+7.35 ns from clock to output at the slow corner, so its output goes straight
+into a register and decoding happens a cycle later.
+
+Ingress
+-------
+
+Each port has ``READ_SLOTS`` read slots and ``WRITE_BUFS`` write buffer
+entries. A read slot holds a whole line, so a bank can hand over a line in one
+cycle and the slot streams the four beats on its own. A write is dispatched
+once all its beats are in its buffer entry, as one request that carries the
+line and a 64-byte strobe. One write entry per port is kept for WriteBack,
+WriteClean and Evict. We added it because WriteNoSnoops stuck behind an
+eviction could otherwise fill the buffer and lock out the very WriteBack that
+the eviction is waiting for. The class is decided from AWSNOOP at acceptance,
+and a write-back entry may be dispatched past blocked WriteNoSnoops.
+
+The ingress keeps at most one request per line per port at the banks. This
+keeps same-ID writes ordered, makes the one-transaction-per-line rule hold
+for NoSnoop traffic as well, and bounds the number of waiters an MSHR can
+have. Responses are released per ID in acceptance order, so a slot whose
+line is ready may still wait for an older slot with the same ID.
+
+A bank may answer a request with a NACK that names the MSHR holding the line.
+The slot then sleeps until that MSHR's wake-up names its port, and is sent
+again. The same path replays a read whose response was discarded by a snoop.
+
+The ingress also tells its core's snoop port whether a WriteBack or
+WriteClean to a given line is on AW or buffered and not yet applied at the
+bank. The snoop engine needs this to read a CR of IsShared = 1 without data
+correctly (see `Directory and snoops`_).
+
+Bank pipeline
+-------------
+
+Internal work (MSHR completions, snoop completions, the way walker and the
+scrubber) has priority in the bank arbiter, and the ports are served
+round-robin behind it. Every operation then flows through four stages.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - P0
+     - Arbitration, MSHR CAM lookup, tag RAM read of the whole set
+   * - P1
+     - Tag compare on the raw bits, tag syndrome check, directory decision,
+       victim choice, speculative data RAM read of the hit or victim way
+   * - P2
+     - Tag and directory write, data RAM write, MSHR allocate or update,
+       snoop request or NACK, data RAM output registered
+   * - P3
+     - Data SECDED decode and correction, line delivered to a read slot,
+       a write-back entry or the MSHR buffer
+
+The data RAM is used at most once per operation. Reads are speculative at
+P1. Writes happen at P2 from registered hit, syndrome and owner results,
+because the path from the tag RAM through the checks to the data write enable
+does not fit in one cycle at the slow corner. The arbiter leaves a bubble
+behind an operation that will write the data RAM, so a P2 write never meets a
+P1 read.
+
+An operation may not enter P0 while an older operation on the same set sits
+in P1 or P2. This costs at most two bubbles and means the tag row read at P0
+is always current, so there is no tag bypass. Tag writes always rewrite the
+whole row from the copy read at P0.
+
+A partial write (strobes that do not cover whole 64-bit words) takes an MSHR
+and two passes. The first reads the line into the MSHR buffer and merges the
+new bytes, and the second writes the line back with fresh check bits.
+
+Tag errors
+~~~~~~~~~~
+
+Tag compare runs on the raw bits in parallel with the syndrome check. When
+the check finds a single-bit error in a non-retired way, the operation's data
+access is cancelled, the corrected row is written back at P2, and the
+operation is run again from the corrected row, which the bank holds in a
+register while the set stays blocked. Rereading the RAM would be simpler, but
+a stuck bit would then make every access to the set replay forever, the
+retirement walk included. Entries of retired ways are ignored by the compare
+and the checks, so retiring the way that holds a stuck bit silences it.
+
+A double-bit error in a tag entry loses the line's address and holders, so
+the dirty data and any L1 copies cannot be found. The bank marks the set
+failed and answers SLVERR to every request that misses in it until reset.
+Without this, a later read of a dirty line that lived in the broken entry
+would miss, fetch stale memory data and return it with OKAY. Hits in the
+other ways of the set carry on.
+
+Directory and snoops
+--------------------
+
+A tag entry carries the tag, valid, L2-dirty, the core-valid vector
+(holders) and the owner. The holders are a superset, because L1s drop clean
+lines silently. The owner is the one core that may hold the line Unique or
+SharedDirty, and only ReadUnique, CleanUnique and MakeUnique make a core
+owner. The L2 never passes dirty data upstream. It takes dirty snoop data
+into its own copy, marks it dirty, and answers with PassDirty low.
+
+ReadShared is always answered IsShared high and never makes the reader owner.
+Giving UniqueClean to a lone reader would save a CleanUnique on its first
+store, but then most shared reads of random lines would have to snoop the
+last reader, which the hit bandwidth target does not allow. It also makes
+merged ReadShared misses safe, since no two merged readers can both be made
+owner. A private line pays one CleanUnique on its first store instead.
+
+MakeUnique is treated exactly like CleanUnique. Other holders get
+CleanInvalid rather than MakeInvalid, their dirty data is kept, and a miss
+fills from memory. If MakeUnique dropped the dirty data as ACE allows, a
+response discarded by a later snoop would leave the requester replaying
+against a line whose only dirty copy was gone.
+
+The snoop engine of a bank sends at most one snoop per core per transaction,
+reserves room for CD data before it sends, and collects the CRs. The snoop
+port of a core merges the requests of all banks onto AC, keeps CR and CD in
+AC order, and holds a snoop to a line from the core's first R beat of that
+line until RACK, and from B until WACK. These holds are per line. A snoop
+that reaches a core whose read of the line still waits unsent in a read slot
+makes the ingress discard that response and replay the read after the
+snooping transaction.
+
+A CR with IsShared = 1 and DataTransfer = 0 from the owner is ambiguous. ACE
+makes an L1 with a WriteBack or WriteClean in flight answer that way, and the
+data then arrives with the write. A UniqueClean owner that keeps a shared copy
+answers the same way. The snoop port therefore passes on, with the CR, the
+ingress' report of a WriteBack or WriteClean to that line on AW or buffered
+and not yet applied. Only then does the MSHR wait for a merging write.
+Otherwise the owner was clean and the L2 copy is current.
+
+MSHR tracker
+------------
+
+One transaction per line is in flight at a time. A request that needs more
+than one pass (a miss, anything that snoops, an eviction, a partial write, a
+correction, a maintenance step) allocates an MSHR. The MSHR's CAM entry holds
+the line, the (set, way) it occupies or has reserved, and during an eviction
+the victim line. A request that finds its line busy is NACKed with the MSHR
+number. The MSHR keeps a waiter bit per port, and when it retires it wakes the
+next waiter in round-robin order and keeps the line reserved until that
+waiter returns. A waiting request is therefore passed by at most one
+transaction from every other source. Of the ``NUM_MSHRS`` per bank at most
+``INTERNAL_MSHRS`` serve internal work, so the walker and scrubber can never
+starve requests.
+
+Only ReadShared and ReadNoSnoop merge, and only onto a ReadShared or
+ReadNoSnoop fill. A match on a victim line always NACKs.
+
+WriteBack, WriteClean and Evict are never NACKed by a busy line, because the
+transaction holding it may be waiting for exactly that write. They merge into
+the MSHR, which takes the write's data as the writer's dirty copy. A merged
+WriteBack or Evict removes the writer from the holders. A merged WriteClean
+leaves it in place (and owner, if it was), because the writer keeps a clean
+copy, unless the MSHR's own snoop has already invalidated it.
+
+Fill beats and CD data land in the line buffer, one 128-bit beat per cycle.
+A 512-bit staging register per bank gathers the line, and one completion pass
+then writes the data array, the tag entry and the requester's read slot.
+
+Victims and memory
+------------------
+
+The victim is chosen at P1 from the ways the requester may allocate into,
+minus retired and retiring ways and every way that an MSHR or a woken waiter
+holds or has reserved in that set. Invalid ways come first, and tree PLRU
+picks among valid ones. If no way is available, the request is NACKed and
+woken by the next release of any reservation in that set (a fill, a failed
+fill or an ended eviction). Waiting for the next fill would hang when every
+reserved fill in the set fails.
+
+The victim keeps its tag entry until its eviction ends, so inclusion holds in
+the tag array at every cycle. The eviction back-invalidates the holders with
+CleanInvalid and reads the L2 copy into one write-back entry. Dirty data from
+a snoop response replaces that copy, and the entry's AW goes out only after
+every back-invalidation response is in, so the line is written once with its
+newest data. The fill read is issued in parallel.
+
+Each bank has ``WB_ENTRIES`` write-back entries, at most half of them for
+internal work. AXI IDs are ``{bank, MSHR}`` for reads and ``{bank, entry}``
+for writes. At most one write per line is in flight, because AXI orders
+neither a read behind a write nor two writes with different IDs. A bank
+therefore holds back an AR or a new write-back entry whose line matches one
+of its pending entries until that entry's B has arrived. With MakeUnique now
+filling from memory, that one check covers every allocation. The AXI master
+sends W beats in AW order and serves request-driven traffic ahead of the way
+walker.
+
+ECC
+---
+
+Tag entries use a Hsiao SECDED code over the whole entry (7 check bits in the
+large and formal builds, 6 in the small one), and data uses a (72,64) Hsiao
+code per 64-bit word. The exact construction, which the testbench
+recomputes, is in the interface document. The encoder and decoder are pure
+XOR trees. Tag checks run at P1 beside the compare, and data decode runs at
+P3 after the registered RAM output. A merge never re-encodes a word whose
+decode failed.
+
+The codes, correction on read, the tag single-bit replay and the failed-set
+rule are built. Still planned are the refetch of a clean line with a
+double-bit data error, SLVERR and the lost-line list for dirty lines, the
+scrubber, the error log and the interrupts. The scrubber will walk every valid
+set and way of its bank at a programmable interval through a normal pipeline
+slot, and its correction write will be a second pass under an MSHR so that a
+newer write to the line is never overwritten by stale corrected data. The log
+will keep the first error in full (bank, set, way, address, array, class)
+with corrected and uncorrectable counters and an overflow bit.
+
+Reconfiguration and maintenance
+-------------------------------
+
+Software writes per-core allocation masks into shadow registers and then
+commits them. The engine rejects masks that leave a core with no usable way.
+Each bank applies the new masks in the first cycle in which P1 holds no victim
+choice, which costs one bubble at most. Fills that reserved their way before
+that cycle still land there, and the bank reports done once none of them is
+left. We do not move such reservations to an allowed way. Doing so would run
+at internal priority and could need a second eviction, which would break the
+16-cycle stall limit. This part is built.
+
+Retirement, recommissioning and the maintenance operations are planned.
+Retiring a way takes it out of allocation for every core at once (rejected if
+a core would be left without a way) and starts the way walker in every bank.
+The walker sends one internal operation per set through the pipeline at the
+``WALK_RATE`` pace, each on an internal MSHR and paced by free write-back
+entries. A valid line in the way is back-invalidated with CleanInvalid,
+written back if dirty, and invalidated. A set whose fill into the way is still
+outstanding is visited again after that fill lands. Recommissioning clears
+the retired bit. Set/way clean, invalidate and clean-and-invalidate use the
+same walker, and address-range operations send one by-address operation per
+line to its bank, or walk by set and way with an address compare when the
+range is larger than the cache.
+
+Reset
+-----
+
+Reset clears every control flop. Each bank then writes every tag row to all
+zeros, which is the invalid entry with correct check bits, one set per cycle,
+with its ready outputs held low until it is done. APB works from the first
+cycle after reset, while commits (and later retirements, maintenance and the
+scrubber) wait for every bank to finish initialising and show busy meanwhile.
+A command written straight after reset could otherwise walk rows that still
+hold random data.
+
+Worked examples
+---------------
+
+Read hit
+~~~~~~~~
+
+Core 0 sends ReadShared X, and X is valid in bank 1 with no owner. The
+request needs no snoop and no MSHR.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Cycle
+     - What happens
+   * - 0
+     - AR handshake at core 0's ingress, a read slot is allocated
+   * - 1
+     - P0: bank 1 grants the request, the MSHR CAM finds no match, the tag
+       row of X's set is read
+   * - 2
+     - P1: tag hit, clean syndrome, directory adds core 0, data RAM read of
+       the hit way
+   * - 3
+     - P2: tag row written with core 0 in the holders, data RAM output
+       registered
+   * - 4
+     - P3: SECDED decode, the corrected line is written into the read slot
+   * - 5
+     - ``ace_rvalid`` with the first beat, RRESP IsShared high
+   * - 6 to 8
+     - Remaining beats with ``ace_rready`` high, RACK follows later
+
+The requirement is the first beat by cycle 6, so the design has one cycle to
+spare.
+
+Miss with a dirty victim
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Core 1 sends ReadShared X, which misses in a full set. The PLRU picks way 3,
+which holds line V. V is L2-dirty and core 2 holds it UniqueDirty.
+
+1. P1 finds the miss and picks way 3 from core 1's allowed ways. The data RAM
+   reads V's L2 copy speculatively.
+2. P2 allocates an MSHR with line X, way 3 and victim V. The AXI master
+   issues the AR for X, as no write-back of X is pending. P3 puts V's L2 copy
+   into a write-back entry.
+3. The snoop engine sends CleanInvalid V to core 2. Core 2 answers with
+   PassDirty and four CD beats, which replace the copy in the write-back
+   entry.
+4. With every back-invalidation response in, the entry sends AW and four W
+   beats for V. V's tag entry is dropped and the eviction ends. Any request
+   for V that arrived meanwhile was NACKed and now misses, and its AR waits
+   for the B of V.
+5. X's fill beats arrive in the line buffer and staging register. The
+   completion pass writes X into way 3, writes the tag with holders {1}, and
+   hands the line to core 1's read slot, which returns it with IsShared
+   high.
+
+If the fill returns first, the completion pass waits for the eviction to end,
+because way 3 still belongs to V until then.
+
+Upgrade with CleanUnique
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Cores 0 and 1 hold X SharedClean, and core 0 sends CleanUnique X to store
+into it.
+
+1. P1 hits. The directory sees another holder, so P2 allocates an MSHR and
+   asks for a snoop.
+2. CleanInvalid X goes to core 1, which answers IsShared low without data.
+   Had core 1 held X SharedDirty, its data would have been written into the
+   L2 copy and the line marked L2-dirty.
+3. The completion pass writes holders {0} and owner 0, and core 0 gets one R
+   beat with RRESP zero, then gives RACK.
+
+Had X been evicted while the CleanUnique waited, core 0 would have seen
+CleanInvalid X while its request was outstanding and lost its copy. The
+CleanUnique then misses, allocates and fills from memory like ReadUnique,
+because otherwise core 0 could finish a full-line store and hold X dirty with
+no L2 entry.
+
+Snoop crossing a WriteBack
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Core 0 holds X UniqueDirty and has put WriteBack X on AW. Core 1 sends
+ReadUnique X.
+
+1. P1 hits with owner 0, and an MSHR snoops core 0 with CleanInvalid X.
+2. Core 0 answers IsShared high without data, as ACE requires. The snoop port
+   attaches core 0's ingress report that a WriteBack X is on AW, so the MSHR
+   waits.
+3. The WriteBack reaches the bank, matches the busy MSHR and merges instead
+   of being NACKed. Its data becomes the line, core 0 leaves the holders, the
+   line is L2-dirty, and core 0 gets its B. Snoops of X to core 0 are held
+   until its WACK.
+4. The completion pass gives core 1 the written data with holders {1} and
+   owner 1.
+
+Had core 0 held X UniqueClean with no write in flight, the same CR would have
+come without a write report, and the MSHR would have used the L2 copy at
+once. Had the WriteBack been a WriteClean, core 0 would stay a holder after
+the merge unless the CleanInvalid had invalidated it, which here it did.
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 48
+
+   * - Target
+     - Requirement
+     - How the design meets it
+   * - Unloaded read hit
+     - First beat by cycle 6
+     - Cycle 5, see the example above
+   * - Hit bandwidth, large build
+     - 85% of 4 beats per cycle
+     - ReadShared hits never snoop, each bank reads one line per cycle into
+       line-wide read slots, and a slot lives about 9 cycles, so 8 slots per
+       port let the ports rather than the banks set the rate
+   * - Commit stall
+     - 16 cycles
+     - One bubble per bank, no re-pointing of reservations
+   * - Way retirement (planned)
+     - 2,000 cycles
+     - 256 lines in the large build. A fully dirty way needs 1,024 W beats,
+       so it fits only while the traffic uses under about 45% of W. One set
+       per 8 cycles per bank, with up to 4 internal MSHRs per bank.
+   * - Bandwidth loss in retirement (planned)
+     - 15%
+     - The walker takes at most 2 pipeline slots in 8 and half the
+       write-back entries, and yields AXI to requests
+   * - Clock
+     - 80 MHz, slow corner
+     - Longest planned paths are the tag RAM (5.3 ns) through compare to the
+       data RAM read enable, about 10.5 ns, and the data RAM output (7.4 ns)
+       into its register
+
+These are design figures. Nothing has been measured yet.

@@ -1,0 +1,213 @@
+Faridabad-L2 design review
+==========================
+
+The architecture was reviewed before any RTL was written, by reviewers who
+had only the requirements and the plan and who reported only faults they
+could show with a concrete case. Rows A1 to A15 come from that review. A
+second review of the amended plan, worked on paper with nothing run, gave
+rows B1 to B6. Every fix below is part of the current architecture, and two
+of them (B2 and B5) replace parts of earlier fixes (A3 and A15).
+
+The last column names the test or run that will cover each row. Tests live in
+``dv/tests``. None of them has been written or run yet, so every entry is
+pending.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 12 32 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Test or run
+   * - A1
+     - Core 0 holds X UniqueDirty and sends WriteBack X. Core 1's
+       ReadUnique X snoops core 0 first, which answers IsShared high without
+       data because its data travels with the write. The bank used its
+       stale copy, NACKed the WriteBack on the busy line and later dropped
+       it, losing the data. A back-invalidation crossing a WriteBack did the
+       same.
+     - Data corruption
+     - WriteBack, WriteClean and Evict are never NACKed. They merge into the
+       MSHR holding the line, and an MSHR whose owner answers IsShared high
+       without data waits for that write (narrowed by B4).
+     - ``test_snoop_vs_writeback``, ``make model`` (pending)
+   * - A2
+     - Core 0 sends ReadShared B, then ReadShared A with the same ARID, to
+       one set, with one allowed way. A hits and waits behind B, B must
+       evict A, the back-invalidation of A waits for RACK A, and that waits
+       for B. Sending the snoop anyway lets core 0 install A after the L2
+       dropped it.
+     - Deadlock or inclusion loss
+     - A response is committed at its first beat. A snoop to a line whose
+       response to that core is still unsent discards the response and the
+       ingress replays the read. RACK and WACK holds are per line.
+     - ``test_same_id_one_way``, ``make model`` (pending)
+   * - A3
+     - X is L2-dirty and core 0 holds a newer dirty copy. The eviction put
+       both copies in two write-back entries with different AXI IDs, so
+       memory could keep the older one. A MakeUnique miss allocated without
+       a memory read and skipped the pending write-back check, with the same
+       race.
+     - Lost write
+     - At most one write per line in flight. The eviction writes one entry
+       after all back-invalidation responses, with the L1 data replacing
+       the L2 copy. MakeUnique now fills from memory (B2), so the AR check
+       against pending write-backs covers it.
+     - ``test_dirty_victim_both``, ``test_makeunique_after_evict``
+       (pending)
+   * - A4
+     - Two ReadShared misses to X merged on one MSHR and both were granted
+       UniqueClean, so two cores could write.
+     - Single-writer violation
+     - ReadShared is always answered IsShared high and never makes the
+       reader owner. Only ReadShared and ReadNoSnoop merge, onto a
+       ReadShared or ReadNoSnoop fill.
+     - ``test_merged_readshared`` (pending)
+   * - A5
+     - While an MSHR snooped for a hit on A in set s, way 2, a miss in set s
+       picked way 2 as its victim. A was in flight twice and core 1 ended up
+       holding A dirty with no L2 entry.
+     - Inclusion loss
+     - Every MSHR and woken waiter records the (set, way) it holds or has
+       reserved, and victim choice leaves those ways out.
+     - ``test_victim_reserved_way`` (pending)
+   * - A6
+     - Core 0's CleanUnique X was NACKed behind the eviction of X, lost its
+       copy to the back-invalidation, then missed and completed without
+       allocating. Core 0 could finish a full-line store and hold X dirty
+       with no L2 entry.
+     - Coherence violation
+     - A CleanUnique miss allocates and fills like ReadUnique.
+     - ``test_backinval_vs_cleanunique`` (pending)
+   * - A7
+     - A miss waiting for a way waited for the next fill in its set, but
+       both reservations there ended with a memory error, so no fill came.
+       Retiring a core's only allowed way made every miss of that core wait
+       forever.
+     - Deadlock
+     - A request waiting for a way is woken by any release of a reservation
+       in its set. A retirement that would leave a core without a way is
+       rejected.
+     - ``test_fill_error_reserved_ways``, ``test_retire_reject`` (pending)
+   * - A8
+     - The scrubber read X with a single-bit error, and its correction write
+       overwrote a full-line WriteBack that landed in between. A 4-byte
+       WriteNoSnoop merged into a word with a double-bit error re-encoded
+       it, so later reads returned corrupt bytes with OKAY.
+     - Data corruption
+     - Correction writes are second passes under an MSHR. A merge never
+       re-encodes a failed word. It fails with SLVERR on an L2-dirty line
+       and refetches a clean one before merging.
+     - ``test_scrub_vs_writeback``, ``test_partial_write_ecc`` (pending)
+   * - A9
+     - A retirement or set/way clean written in the first cycle after reset
+       walked tag rows not yet initialised, wrote random data to random
+       addresses and raised false fatal errors.
+     - Data corruption
+     - Commits, retirements, maintenance and the scrubber wait until every
+       bank has initialised its tags, and show busy meanwhile.
+     - ``test_first_cycle_commands`` (pending)
+   * - A10
+     - Retiring a fully dirty way of the large build writes 1,024 beats on
+       the one W channel, which a 512-cycle estimate ignored, and four
+       write-back entries per bank held for a 60-cycle B could not keep up.
+     - Requirement at risk
+     - Eight write-back entries per bank, at most half for internal work.
+       The walker is paced by free entries and yields AXI to requests. The
+       measurement states its workload and W load.
+     - ``test_retire_time`` (pending)
+   * - A11
+     - Re-pointing every MSHR whose reserved way became forbidden ran at
+       internal priority and could need a second eviction, stalling requests
+       well past 16 cycles.
+     - Requirement missed
+     - No re-pointing. Reservations made before the commit land where they
+       were reserved, a bank reports done once none is left, and from then
+       on no allocation lands outside the new masks.
+     - ``test_commit_stall`` (pending)
+   * - A12
+     - Granting UniqueClean on ReadShared made the last reader owner, so
+       about three quarters of random shared reads needed a snoop, more
+       than the hit bandwidth budget allows.
+     - Requirement missed
+     - ReadShared is answered IsShared high.
+     - ``test_hit_bandwidth`` (pending)
+   * - A13
+     - The MSHR line buffer delivers 128 bits a cycle, but a completion
+       pass writes a whole line at once.
+     - Performance
+     - A 512-bit staging register per bank gathers the line before the
+       completion pass.
+     - ``test_stream_miss`` (pending)
+   * - A14
+     - The path from the tag RAM output through the syndrome, hit and owner
+       checks to the data RAM write enable took about 11.3 ns of 12.5 at the
+       slow corner.
+     - Timing
+     - Data RAM writes move to P2 and use registered results, with a bubble
+       behind every writing operation.
+     - ``make synth`` timing report (pending)
+   * - A15
+     - A double-bit error in a tag entry loses the line's address and
+       holders, so a dirty line or an L1 copy cannot be found.
+     - Uncontained error
+     - No correction is possible without the address. It is reported as
+       fatal with set and way, asking software for a reset, and B5 adds
+       containment until then.
+     - ``test_tag_double_bit`` (pending)
+   * - B1
+     - A WriteClean merged into an MSHR removed the writer from the
+       holders, but the writer still held the line SharedClean. A later
+       ReadUnique by another core did not invalidate it, so it went on
+       reading stale data while the other core wrote.
+     - Coherence violation
+     - Only a merged WriteBack or Evict removes the writer. After a merged
+       WriteClean the writer keeps its holder bit, and its ownership, unless
+       the MSHR's own snoop invalidated it.
+     - ``test_writeclean_merge`` (pending)
+   * - B2
+     - MakeUnique sent MakeInvalid, which destroyed the only dirty copy, and
+       its unsent response was then discarded by a snoop. The replayed
+       request found no dirty data, and stale memory data became visible.
+     - Data corruption
+     - MakeUnique is handled exactly like CleanUnique. Other holders get
+       CleanInvalid, their dirty data is kept, and a miss fills from memory.
+     - ``test_makeunique_discard`` (pending)
+   * - B3
+     - A stuck tag bit gave a single-bit error on every read of its row, and
+       each replay reread the RAM, so every access to that set replayed
+       forever, the retirement walk included.
+     - Hang
+     - The replay runs from the corrected row held in a register with the
+       set still blocked. Tag entries of retired ways are ignored in lookup
+       and in error checks.
+     - ``test_stuck_tag_bit`` (pending)
+   * - B4
+     - An owner in UniqueClean answers a snoop IsShared high without data
+       when it keeps a shared copy. The MSHR waited for a merging write that
+       never came. The same happened when the owner's write had already been
+       applied before the snoop.
+     - Deadlock
+     - The MSHR waits only if the ingress reports a WriteBack or WriteClean
+       to that line from that core on AW, or buffered and not yet applied at
+       the bank. Otherwise the L2 copy is current.
+     - ``test_clean_owner_snoop`` (pending)
+   * - B5
+     - A double-bit error in the tag entry of a dirty line made the line
+       unreachable. A later read of it missed, fetched stale memory data and
+       returned it with OKAY.
+     - Silent data corruption
+     - The set is marked failed. Every request that misses in that set is
+       answered SLVERR until reset.
+     - ``test_tag_double_dirty`` (pending)
+   * - B6
+     - WriteNoSnoops filled every write buffer entry of a port while they
+       waited on an eviction, and the eviction waited for that port's
+       WriteBack, which could not enter the buffer.
+     - Deadlock
+     - One write buffer entry per port is reserved for WriteBack, WriteClean
+       and Evict, chosen by AWSNOOP at acceptance. These may be dispatched
+       past blocked WriteNoSnoops.
+     - ``test_nosnoop_fill_writeback`` (pending)
