@@ -7,12 +7,14 @@ BUILD_DIR ?= build
 SHIPPED_BUILDS := large small
 SRAM_LIB_DIR ?= $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib
 SRAM_MODELS := dv/models/sram/sram.f
+STD_LIB ?= $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+SYNTH_OUT := $(BUILD_DIR)/synth
 VERILATOR_LINT_FLAGS := --lint-only -Wall --top-module fl2_top rtl/lint/verilator.vlt
 SLANG_FLAGS := --top fl2_top --error-limit=50
 
 export TMPDIR := /tmp
 
-.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top model help
+.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top model synth help
 
 all: lint elab test
 
@@ -21,6 +23,7 @@ help:
 	@echo "make elab   Yosys elaboration checks (latches, loops, undriven, multiple drivers)"
 	@echo "make test   unit and top-level tests"
 	@echo "make model  Murphi protocol models (not part of CI)"
+	@echo "make synth  full-size synthesis of the large build and slow-corner timing (not part of CI)"
 
 lint: lint-verilator lint-slang
 
@@ -56,3 +59,11 @@ test-top:
 
 model:
 	$(MAKE) --no-print-directory -C model
+
+synth:
+	@mkdir -p $(SYNTH_OUT)
+	FL2_BUILD=large SYNTH_OUT=$(SYNTH_OUT) STD_LIB=$(STD_LIB) SRAM_LIB_DIR=$(SRAM_LIB_DIR) \
+	  yosys -q -l $(SYNTH_OUT)/yosys.log -c syn/synth.tcl
+	SYNTH_OUT=$(SYNTH_OUT) STD_LIB=$(STD_LIB) SRAM_LIB_DIR=$(SRAM_LIB_DIR) \
+	  sta -no_splash -exit syn/sta.tcl > $(SYNTH_OUT)/sta.log
+	python3 syn/report.py $(SYNTH_OUT)
