@@ -16,7 +16,7 @@ pending.
    :header-rows: 1
    :widths: 5 33 12 32 18
 
-   * - #
+   * - Row
      - Failing case
      - Severity
      - Fix, or reason for none

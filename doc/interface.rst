@@ -455,7 +455,8 @@ Clock and reset
 
 The whole block runs on ``clk`` and has no clock-domain crossing. ``rst_n``
 is sampled on the rising edge of ``clk``, and one sampled low level is enough
-to reset the block. The L1s and the memory controller are expected to be
+to reset the block. There is only the one reset, so no part of the block is
+ever reset on its own. The L1s and the memory controller are expected to be
 reset together with it. Memory keeps its contents across a reset but loses its
 outstanding transactions.
 
@@ -823,6 +824,8 @@ The block relies on the following from each L1, in addition to the ACE rules.
 * The Error bit of CRRESP is zero. The block does not use it.
 * The L1 answers every snoop without waiting for any of its own outstanding
   transactions.
+* Atomic sequences are resolved inside the L1 while it holds the line
+  unique, because the block never answers EXOKAY.
 * A core whose copy is invalidated by a snoop while its CleanUnique or
   MakeUnique to the line is outstanding ends that transaction without a copy
   (state I), or may then write the full line and hold it UniqueDirty.
@@ -910,10 +913,8 @@ line ahead of it.
    * - WriteNoSnoops fill a port's write buffer and an eviction needs that
        port's WriteBack
      - The WriteBack takes the reserved entry and is dispatched past them
-   * - Memory read of a line with a write-back of it pending
-     - AR held until the B of the write-back
-   * - Two write-backs of one line
-     - Never in flight together. The second AW waits for the first B.
+   * - Memory read and write of one line, or two writes of one line
+     - Never in flight together (see `AXI4 master`_)
    * - Request meets a set/way or range maintenance operation, or the way
        walker, on one line (planned)
      - Performed one after the other, order free
@@ -1132,10 +1133,11 @@ will do.
        never stops progress.
      - Built
    * - Double-bit error in a tag entry of a non-retired way
-     - The set is marked failed. The request that found it, and every later
-       request that misses in that set, is answered SLVERR with no state
-       change until the next reset. Hits in the other ways of the set are
-       served. Logged with bank, set and way, fatal interrupt.
+     - The set is marked failed and the broken entry never hits. From then
+       until the next reset, every request that misses in that set, the one
+       that found the error included, is answered SLVERR with no state
+       change. Hits in the other ways of the set are served. Logged with
+       bank, set and way, fatal interrupt.
      - Built, log and interrupt planned
    * - Single-bit error in a data word
      - Corrected data is delivered, the corrected line is written back by a
