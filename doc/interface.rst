@@ -1232,13 +1232,13 @@ register reads zero until it is built.
      - IRQ_STATUS
      - W1C
      - 0
-     - Planned
+     - Built
      - Interrupt causes
    * - 0x044
      - IRQ_ENABLE
      - RW
      - 0
-     - Planned
+     - Built
      - Interrupt enables
    * - 0x048
      - UNSUPPORTED
@@ -1445,29 +1445,6 @@ Built registers
      - [2]
      - W1C
      - ``rejected``, the last commit was refused
-
-A commit takes the shadow masks of every core together. It is rejected, and
-the active masks stay as they were, if any core below ``NUM_CORES`` would be
-left with no allowed way that is neither retired nor retiring, or if it is
-written while an earlier commit is still busy. Otherwise ``MASK_ACTIVE``
-takes the new masks when the commit starts and ``busy`` is high until every
-bank has applied them and none of the ways reserved under the old masks is
-still waiting for its fill. ``done`` is then set. Before ``done``, a line may
-still land in a way that only the old mask allowed. After it, no line is
-allocated outside ``MASK_ACTIVE``. A commit can finish within a few cycles, so
-software must not expect to see ``busy`` high.
-
-Planned registers
-~~~~~~~~~~~~~~~~~
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 12 12 56
-
-   * - Register
-     - Bits
-     - Access
-     - Field
    * - IRQ_STATUS, IRQ_ENABLE
      - [0]
      - W1C, RW
@@ -1497,6 +1474,29 @@ Planned registers
      - [8], [9]
      - W1C, RW
      - Maintenance done, rejected
+
+A commit takes the shadow masks of every core together. It is rejected, and
+the active masks stay as they were, if any core below ``NUM_CORES`` would be
+left with no allowed way that is neither retired nor retiring, or if it is
+written while an earlier commit is still busy. Otherwise ``busy`` is high
+until every bank has applied the new masks and none of the ways reserved under
+the old masks is still waiting for its fill. ``MASK_ACTIVE`` then takes the new
+masks and ``done`` is set. Before ``done``, a line may
+still land in a way that only the old mask allowed. After it, no line is
+allocated outside ``MASK_ACTIVE``. A commit can finish within a few cycles, so
+software must not expect to see ``busy`` high.
+
+Planned registers
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 12 56
+
+   * - Register
+     - Bits
+     - Access
+     - Field
    * - UNSUPPORTED
      - [NUM_CORES-1:0]
      - W1C
@@ -1674,8 +1674,10 @@ Interrupts
 Each interrupt output is high while any of its ``IRQ_STATUS`` bits is set
 together with the matching ``IRQ_ENABLE`` bit: ``irq_corrected`` for bit 0,
 ``irq_uncorrectable`` for bits 1 and 3, ``irq_fatal`` for bit 2 and
-``irq_maint`` for bits 4 to 9. Until the interrupt registers are built, the
-four outputs stay low.
+``irq_maint`` for bits 4 to 9. A status bit is set by its event whatever the
+enable. Bits whose sources are planned (errors, unsupported requests,
+retirement and maintenance) stay zero until those sources are built, so in the
+current RTL only bits 4 and 5 can be set.
 
 Performance limits
 ------------------
