@@ -1,0 +1,1 @@
+fl2_tb_apb_host.sv
