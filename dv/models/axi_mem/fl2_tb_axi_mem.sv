@@ -263,13 +263,12 @@ module fl2_tb_axi_mem
     return aligned + addr_t'(beat) * bytes;
   endfunction
 
-  // The block issues only full lines, INCR from the line start, and WRAP of the same size
+  // The block issues full lines only, INCR from the line start. Other shapes are still
+  // served, WRAP and FIXED included, after being flagged.
   function automatic bit legal_shape(addr_t addr, logic [7:0] len, logic [2:0] size,
                                      logic [1:0] burst);
     if (len != 8'(BEATS_PER_LINE - 1) || size != 3'($clog2(BEAT_BYTES))) return 1'b0;
-    if (burst == BURST_INCR) return addr[OFFSET_W-1:0] == '0;
-    if (burst == BURST_WRAP) return addr[$clog2(BEAT_BYTES)-1:0] == '0;
-    return 1'b0;
+    return burst == BURST_INCR && addr[OFFSET_W-1:0] == '0;
   endfunction
 
   function automatic beat_data_t read_beat(addr_t addr);
@@ -292,6 +291,13 @@ module fl2_tb_axi_mem
   function automatic bit write_in_flight(line_addr_t line);
     foreach (writes[i]) begin
       if (addr_line(writes[i].addr) == line) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit read_in_flight(line_addr_t line);
+    foreach (reads[i]) begin
+      if (addr_line(reads[i].addr) == line) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -363,6 +369,9 @@ module fl2_tb_axi_mem
     end
     if (write_in_flight(line)) begin
       flag($sformatf("two writes of line %08h in flight", mem_awaddr));
+    end
+    if (read_in_flight(line)) begin
+      flag($sformatf("AW of line %08h while a read of it is in flight", mem_awaddr));
     end
     writes.push_back(txn);
   endfunction
