@@ -1,0 +1,504 @@
+// Write side of one ACE port: AW decode, write buffers, W collection, B and WACK
+//
+// Every accepted AW takes a buffer entry that collects its W beats into a line image
+// with a 64-byte strobe, so the bank gets the whole write in one request. The last free
+// entry is kept for WriteBack, WriteClean and Evict. B is sent in AW order within an ID
+// and the entry is freed at its WACK. Write-backs not yet applied at the bank are listed
+// for the snoop port.
+module fl2_ingress_write
+  import fl2_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic init_done,
+
+    // Write address
+    input logic awvalid,
+    output logic awready,
+    input logic [ACE_ID_W-1:0] awid,
+    input logic [ADDR_W-1:0] awaddr,
+    input logic [7:0] awlen,
+    input logic [2:0] awsize,
+    input logic [1:0] awburst,
+    input logic [2:0] awsnoop,
+    input logic [1:0] awdomain,
+    input logic [1:0] awbar,
+
+    // Write data
+    input logic wvalid,
+    output logic wready,
+    input beat_data_t wdata,
+    input logic [BEAT_BYTES-1:0] wstrb,
+
+    // Write response and acknowledge
+    output logic bvalid,
+    input logic bready,
+    output logic [ACE_ID_W-1:0] bid,
+    output logic [1:0] bresp,
+    input logic wack,
+
+    // Bank responses and wake-ups
+    input logic  [NUM_BANKS-1:0] rsp_valid,
+    input rsp_t  [NUM_BANKS-1:0] rsp,
+    input logic  [NUM_BANKS-1:0] wake_valid,
+    input wake_t [NUM_BANKS-1:0] wake,
+
+    // Snoop announce
+    input logic snoop_valid,
+    input line_addr_t snoop_line,
+
+    // New entry
+    output logic alloc_valid,
+    output slot_idx_t alloc_buf,
+    output line_addr_t alloc_line,
+
+    // Entry view for dispatch and holds
+    output logic [WRITE_BUFS-1:0] buf_valid,
+    output line_addr_t [WRITE_BUFS-1:0] buf_line,
+    output logic [WRITE_BUFS-1:0] buf_waiting,
+    output logic [WRITE_BUFS-1:0] buf_snooped,
+    output logic [WRITE_BUFS-1:0] buf_woken,
+    output logic [WRITE_BUFS-1:0] buf_at_bank,
+    output op_e [WRITE_BUFS-1:0] buf_op,
+    output logic [WRITE_BUFS-1:0][ADDR_W-1:0] buf_addr,
+    output line_strb_t [WRITE_BUFS-1:0] buf_strb,
+    output line_data_t [WRITE_BUFS-1:0] buf_data,
+    output logic [WRITE_BUFS-1:0] buf_hold,
+    input logic [WRITE_BUFS-1:0] load,
+    input logic [WRITE_BUFS-1:0] sent,
+
+    // Write-backs not yet applied, the last entry being the AW channel
+    output logic [WRITE_BUFS:0] pending_valid,
+    output line_addr_t [WRITE_BUFS:0] pending_line
+);
+
+  typedef enum logic [3:0] {
+    BUF_FREE  = 4'd0,
+    BUF_FILL  = 4'd1,
+    BUF_WAIT  = 4'd2,
+    BUF_REQ   = 4'd3,
+    BUF_BANK  = 4'd4,
+    BUF_NACK  = 4'd5,
+    BUF_WOKEN = 4'd6,
+    BUF_RESP  = 4'd7,
+    BUF_SEND  = 4'd8,
+    BUF_WACK  = 4'd9
+  } buf_state_e;
+
+  typedef logic [WRITE_BUFS-1:0] buf_mask_t;
+
+  localparam int unsigned BUF_BITS = $clog2(WRITE_BUFS);
+  localparam int unsigned SPAN_W = OFFSET_W + 8;
+  localparam logic [2:0] FULL_SIZE = 3'($clog2(BEAT_BYTES));
+  localparam logic [7:0] FULL_LAST_BEAT = 8'(BEATS_PER_LINE - 1);
+
+  // Entry registers
+  buf_state_e [WRITE_BUFS-1:0] state_q;
+  buf_state_e [WRITE_BUFS-1:0] state_d;
+  logic [WRITE_BUFS-1:0][ACE_ID_W-1:0] id_q;
+  op_e [WRITE_BUFS-1:0] op_q;
+  logic [WRITE_BUFS-1:0][ADDR_W-1:0] addr_q;
+  logic [WRITE_BUFS-1:0][2:0] size_q;
+  logic [WRITE_BUFS-1:0][7:0] last_beat_q;
+  logic [WRITE_BUFS-1:0] local_error_q;
+  logic [WRITE_BUFS-1:0] error_q;
+  logic [WRITE_BUFS-1:0] write_back_q;
+  mshr_idx_t [WRITE_BUFS-1:0] nack_mshr_q;
+  buf_mask_t [WRITE_BUFS-1:0] older_q;
+  buf_mask_t [WRITE_BUFS-1:0] older_d;
+  line_strb_t [WRITE_BUFS-1:0] strb_q;
+  line_data_t [WRITE_BUFS-1:0] data_q;
+
+  // AW decode
+  logic aw_shareable;
+  logic aw_known;
+  logic aw_has_data;
+  logic aw_reserved_class;
+  logic aw_full_line;
+  logic aw_fits_line;
+  logic aw_legal;
+  logic aw_write_back;
+  op_e aw_op;
+  logic [OFFSET_W-1:0] aw_size_mask;
+  logic [OFFSET_W-1:0] aw_offset;
+  logic [SPAN_W-1:0] aw_span_end;
+  line_addr_t aw_line;
+
+  always_comb begin
+    aw_shareable = !(awdomain inside {DOMAIN_NON_SHAREABLE, DOMAIN_SYSTEM});
+    aw_op = OP_WRITE_NOSNOOP;
+    aw_known = 1'b0;
+    aw_has_data = 1'b1;
+
+    unique case (awsnoop)
+      AWSNOOP_WRITE_NOSNOOP: begin
+        aw_op = OP_WRITE_NOSNOOP;
+        aw_known = !aw_shareable;
+      end
+      AWSNOOP_WRITE_CLEAN: begin
+        aw_op = OP_WRITE_CLEAN;
+        aw_known = awdomain != DOMAIN_SYSTEM;
+      end
+      AWSNOOP_WRITE_BACK: begin
+        aw_op = OP_WRITE_BACK;
+        aw_known = awdomain != DOMAIN_SYSTEM;
+      end
+      AWSNOOP_EVICT: begin
+        aw_op = OP_EVICT;
+        aw_known = aw_shareable;
+        aw_has_data = 1'b0;
+      end
+      default: ;
+    endcase
+
+    // Barriers carry no data
+    if (awbar != 2'b00) begin
+      aw_known = 1'b0;
+      aw_has_data = 1'b0;
+    end
+
+    aw_reserved_class = awsnoop inside {AWSNOOP_WRITE_CLEAN, AWSNOOP_WRITE_BACK, AWSNOOP_EVICT};
+  end
+
+  // Burst shape
+  always_comb begin
+    aw_size_mask = OFFSET_W'((7'd1 << awsize) - 7'd1);
+    aw_offset = awaddr[OFFSET_W-1:0] & ~aw_size_mask;
+    aw_span_end = SPAN_W'(aw_offset) + ((SPAN_W'(awlen) + SPAN_W'(1)) << awsize);
+    aw_full_line = awlen == FULL_LAST_BEAT && awsize == FULL_SIZE
+        && ((awburst == BURST_INCR && awaddr[OFFSET_W-1:0] == '0)
+            || (awburst == BURST_WRAP && awaddr[FULL_SIZE-1:0] == '0));
+    aw_fits_line = awburst == BURST_INCR && awsize <= FULL_SIZE
+        && aw_span_end <= SPAN_W'(LINE_BYTES);
+    if (aw_op == OP_WRITE_NOSNOOP) aw_legal = aw_known && (aw_full_line || aw_fits_line);
+    else aw_legal = aw_known && aw_full_line && awburst == BURST_INCR;
+    aw_write_back = aw_legal && aw_op inside {OP_WRITE_BACK, OP_WRITE_CLEAN};
+    aw_line = addr_line(awaddr);
+  end
+
+  // Allocation, keeping the last free entry for the write-back class
+  buf_mask_t buf_free;
+  logic [BUF_BITS:0] free_count;
+  logic [BUF_BITS-1:0] free_index;
+  logic alloc_fire;
+
+  always_comb begin
+    free_index = '0;
+    free_count = '0;
+    for (int b = WRITE_BUFS - 1; b >= 0; b--) begin
+      buf_free[b] = state_q[b] == BUF_FREE;
+      free_count  = free_count + (BUF_BITS + 1)'(buf_free[b]);
+      if (buf_free[b]) free_index = BUF_BITS'(b);
+    end
+  end
+
+  assign awready = init_done && (aw_reserved_class ? free_count != '0 : free_count > 1);
+  assign alloc_fire = awvalid && awready;
+  assign alloc_valid = alloc_fire;
+  assign alloc_buf = slot_idx_t'(free_index);
+  assign alloc_line = aw_line;
+
+  // Entry view
+  always_comb begin
+    for (int b = 0; b < WRITE_BUFS; b++) begin
+      buf_valid[b] = state_q[b] != BUF_FREE;
+      buf_line[b] = addr_line(addr_q[b]);
+      buf_snooped[b] = snoop_valid && buf_line[b] == snoop_line;
+      buf_waiting[b] = state_q[b] == BUF_WAIT;
+      buf_woken[b] = state_q[b] == BUF_WOKEN;
+      buf_at_bank[b] = state_q[b] inside {BUF_REQ, BUF_BANK, BUF_NACK, BUF_WOKEN};
+      buf_hold[b] = state_q[b] inside {BUF_SEND, BUF_WACK};
+      buf_op[b] = op_q[b];
+      buf_addr[b] = (op_q[b] == OP_WRITE_NOSNOOP) ? addr_q[b] : {buf_line[b], OFFSET_W'(0)};
+      buf_strb[b] = strb_q[b];
+      buf_data[b] = data_q[b];
+      pending_valid[b] = write_back_q[b]
+          && state_q[b] inside {BUF_FILL, BUF_WAIT, BUF_REQ, BUF_BANK, BUF_NACK, BUF_WOKEN};
+      pending_line[b] = buf_line[b];
+    end
+    pending_valid[WRITE_BUFS] = awvalid && aw_write_back;
+    pending_line[WRITE_BUFS]  = aw_line;
+  end
+
+  // W collection in AW order
+  logic [WRITE_BUFS-1:0][BUF_BITS-1:0] w_fifo_q;
+  logic [BUF_BITS-1:0] w_head_q;
+  logic [BUF_BITS-1:0] w_tail_q;
+  logic [BUF_BITS:0] w_count_q;
+  logic [7:0] w_beat_q;
+  logic [OFFSET_W-1:0] w_offset_q;
+  logic [BUF_BITS-1:0] w_buf;
+  logic [OFFSET_W-1:0] w_offset;
+  logic [BEAT_IDX_W-1:0] w_chunk;
+  logic w_fire;
+  logic w_done;
+  logic w_push;
+  buf_mask_t w_done_mask;
+
+  assign wready = init_done && w_count_q != '0;
+  assign w_fire = wvalid && wready;
+  assign w_push = alloc_fire && aw_has_data;
+
+  always_comb begin
+    w_buf = w_fifo_q[w_head_q];
+    w_offset = (w_beat_q == '0) ? addr_q[w_buf][OFFSET_W-1:0] : w_offset_q;
+    w_chunk = w_offset[OFFSET_W-1-:BEAT_IDX_W];
+    w_done = w_fire && w_beat_q == last_beat_q[w_buf];
+    w_done_mask = '0;
+    w_done_mask[w_buf] = w_done;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      w_fifo_q   <= '0;
+      w_head_q   <= '0;
+      w_tail_q   <= '0;
+      w_count_q  <= '0;
+      w_beat_q   <= '0;
+      w_offset_q <= '0;
+    end else begin
+      if (w_push) begin
+        w_fifo_q[w_tail_q] <= free_index;
+        w_tail_q <= w_tail_q + 1'b1;
+      end
+      if (w_done) begin
+        w_head_q <= w_head_q + 1'b1;
+        w_beat_q <= '0;
+      end else if (w_fire) begin
+        w_beat_q <= w_beat_q + 8'd1;
+        w_offset_q <= (w_offset & ~OFFSET_W'((7'd1 << size_q[w_buf]) - 7'd1))
+            + OFFSET_W'(7'd1 << size_q[w_buf]);
+      end
+      w_count_q <= w_count_q + (BUF_BITS + 1)'(w_push) - (BUF_BITS + 1)'(w_done);
+    end
+  end
+
+  // Bank responses by entry
+  buf_mask_t rsp_hit;
+  buf_mask_t rsp_nack;
+  buf_mask_t rsp_error;
+  buf_mask_t rsp_wake_now;
+  buf_mask_t wake_hit;
+  mshr_idx_t [WRITE_BUFS-1:0] rsp_mshr;
+
+  always_comb begin
+    for (int b = 0; b < WRITE_BUFS; b++) begin
+      rsp_hit[b]   = 1'b0;
+      rsp_nack[b]  = 1'b0;
+      rsp_error[b] = 1'b0;
+      rsp_mshr[b]  = '0;
+      for (int k = 0; k < NUM_BANKS; k++) begin
+        if (rsp_valid[k] && rsp[k].is_write && rsp[k].slot == slot_idx_t'(b)) begin
+          rsp_hit[b]   = 1'b1;
+          rsp_nack[b]  = rsp[k].kind == RSP_NACK;
+          rsp_error[b] = rsp[k].error;
+          rsp_mshr[b]  = rsp[k].mshr;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < WRITE_BUFS; b++) begin
+      bank_idx_t bank;
+      bank = addr_bank(addr_q[b]);
+      wake_hit[b] = wake_valid[bank] && wake[bank].mshr == nack_mshr_q[b];
+      rsp_wake_now[b] = wake_valid[bank] && wake[bank].mshr == rsp_mshr[b];
+    end
+  end
+
+  // B engine
+  logic b_active_q;
+  logic [BUF_BITS-1:0] b_buf_q;
+  logic [BUF_BITS-1:0] b_previous_q;
+  buf_mask_t b_candidate;
+  logic b_found;
+  logic [BUF_BITS-1:0] b_pick;
+  logic [BUF_BITS-1:0] b_buf;
+  logic b_fire;
+  logic b_start;
+  buf_mask_t b_start_mask;
+  buf_mask_t b_fire_mask;
+
+  always_comb begin
+    for (int b = 0; b < WRITE_BUFS; b++) begin
+      b_candidate[b] = state_q[b] == BUF_RESP && older_q[b] == '0 && !buf_snooped[b];
+    end
+  end
+
+  fl2_rr_pick #(
+      .WIDTH(WRITE_BUFS)
+  ) u_b_pick (
+      .request (b_candidate),
+      .previous(b_previous_q),
+      .found   (b_found),
+      .index   (b_pick)
+  );
+
+  always_comb begin
+    b_buf = b_active_q ? b_buf_q : b_pick;
+    bvalid = b_active_q || b_found;
+    bid = id_q[b_buf];
+    bresp = error_q[b_buf] ? RESP_SLVERR : RESP_OKAY;
+    b_fire = bvalid && bready;
+    b_start = !b_active_q && b_found;
+    b_start_mask = '0;
+    b_fire_mask = '0;
+    b_start_mask[b_buf] = b_start;
+    b_fire_mask[b_buf] = b_fire;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      b_active_q <= 1'b0;
+      b_buf_q <= '0;
+      b_previous_q <= '0;
+    end else begin
+      if (b_start) b_previous_q <= b_pick;
+      if (b_fire) b_active_q <= 1'b0;
+      else if (b_start) begin
+        b_active_q <= 1'b1;
+        b_buf_q <= b_buf;
+      end
+    end
+  end
+
+  // WACK order follows B order
+  logic [WRITE_BUFS-1:0][BUF_BITS-1:0] wack_fifo_q;
+  logic [BUF_BITS-1:0] wack_head_q;
+  logic [BUF_BITS-1:0] wack_tail_q;
+  logic [BUF_BITS:0] wack_count_q;
+  logic wack_pop;
+  buf_mask_t wack_free_mask;
+
+  assign wack_pop = wack && wack_count_q != '0;
+
+  always_comb begin
+    wack_free_mask = '0;
+    wack_free_mask[wack_fifo_q[wack_head_q]] = wack_pop;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wack_fifo_q  <= '0;
+      wack_head_q  <= '0;
+      wack_tail_q  <= '0;
+      wack_count_q <= '0;
+    end else begin
+      if (b_fire) begin
+        wack_fifo_q[wack_tail_q] <= b_buf;
+        wack_tail_q <= wack_tail_q + 1'b1;
+      end
+      if (wack_pop) wack_head_q <= wack_head_q + 1'b1;
+      wack_count_q <= wack_count_q + (BUF_BITS + 1)'(b_fire) - (BUF_BITS + 1)'(wack_pop);
+    end
+  end
+
+  // Entry state
+  always_comb begin
+    for (int b = 0; b < WRITE_BUFS; b++) begin
+      state_d[b] = state_q[b];
+      unique case (state_q[b])
+        BUF_FREE: begin
+          if (alloc_fire && free_index == BUF_BITS'(b)) begin
+            if (aw_has_data) state_d[b] = BUF_FILL;
+            else if (aw_legal) state_d[b] = BUF_WAIT;
+            else state_d[b] = BUF_RESP;
+          end
+        end
+        BUF_FILL: begin
+          if (w_done_mask[b]) state_d[b] = local_error_q[b] ? BUF_RESP : BUF_WAIT;
+        end
+        BUF_WAIT, BUF_WOKEN: begin
+          if (load[b]) state_d[b] = BUF_REQ;
+        end
+        BUF_REQ: begin
+          if (sent[b]) state_d[b] = BUF_BANK;
+        end
+        BUF_BANK: begin
+          if (rsp_hit[b]) begin
+            if (rsp_nack[b]) state_d[b] = rsp_wake_now[b] ? BUF_WOKEN : BUF_NACK;
+            else state_d[b] = BUF_RESP;
+          end
+        end
+        BUF_NACK: begin
+          if (wake_hit[b]) state_d[b] = BUF_WOKEN;
+        end
+        BUF_RESP: begin
+          if (b_start_mask[b]) state_d[b] = b_fire_mask[b] ? BUF_WACK : BUF_SEND;
+        end
+        BUF_SEND: begin
+          if (b_fire_mask[b]) state_d[b] = BUF_WACK;
+        end
+        BUF_WACK: begin
+          if (wack_free_mask[b]) state_d[b] = BUF_FREE;
+        end
+        default: state_d[b] = BUF_FREE;
+      endcase
+    end
+  end
+
+  // Same-ID order of B
+  always_comb begin
+    for (int b = 0; b < WRITE_BUFS; b++) begin
+      older_d[b] = older_q[b];
+      if (alloc_fire && free_index == BUF_BITS'(b)) begin
+        for (int o = 0; o < WRITE_BUFS; o++) begin
+          older_d[b][o] = !(state_q[o] inside {BUF_FREE, BUF_WACK}) && id_q[o] == awid;
+        end
+      end
+      older_d[b] = older_d[b] & ~b_fire_mask;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_q <= '{default: BUF_FREE};
+      older_q <= '0;
+      id_q <= '0;
+      op_q <= '{default: OP_WRITE_NOSNOOP};
+      addr_q <= '0;
+      size_q <= '0;
+      last_beat_q <= '0;
+      local_error_q <= '0;
+      error_q <= '0;
+      write_back_q <= '0;
+      nack_mshr_q <= '0;
+    end else begin
+      state_q <= state_d;
+      older_q <= older_d;
+      for (int b = 0; b < WRITE_BUFS; b++) begin
+        if (alloc_fire && free_index == BUF_BITS'(b)) begin
+          id_q[b] <= awid;
+          op_q[b] <= aw_op;
+          addr_q[b] <= awaddr;
+          size_q[b] <= awsize;
+          last_beat_q[b] <= awlen;
+          local_error_q[b] <= !aw_legal;
+          error_q[b] <= !aw_legal;
+          write_back_q[b] <= aw_write_back;
+        end else if (state_q[b] == BUF_BANK && rsp_hit[b]) begin
+          if (rsp_nack[b]) nack_mshr_q[b] <= rsp_mshr[b];
+          else error_q[b] <= rsp_error[b];
+        end
+      end
+    end
+  end
+
+  // Line image and strobes; an entry's strobes are cleared when it is allocated
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < WRITE_BUFS; b++) begin
+      if (alloc_fire && free_index == BUF_BITS'(b)) begin
+        strb_q[b] <= '0;
+      end else if (w_fire && w_buf == BUF_BITS'(b)) begin
+        for (int i = 0; i < BEAT_BYTES; i++) begin
+          if (wstrb[i]) begin
+            strb_q[b][w_chunk*BEAT_BYTES+i] <= 1'b1;
+            data_q[b][(w_chunk*BEAT_BYTES+i)*8+:8] <= wdata[i*8+:8];
+          end
+        end
+      end
+    end
+  end
+
+endmodule
