@@ -1,0 +1,76 @@
+/* Faridabad-L2 APB register map (offsets from the block's APB base) */
+#ifndef FL2_REGS_H
+#define FL2_REGS_H
+
+#include <stdint.h>
+
+/* Identification and status */
+#define FL2_ID                    0x000u
+#define FL2_ID_VALUE              0x464C3201u
+#define FL2_BUILD                 0x004u
+#define FL2_BUILD_WAYS(v)         ((v) & 0xFFu)
+#define FL2_BUILD_CORES(v)        (((v) >> 8) & 0xFu)
+#define FL2_BUILD_BANKS(v)        (((v) >> 12) & 0xFu)
+#define FL2_BUILD_MSHRS(v)        (((v) >> 16) & 0xFFu)
+#define FL2_BUILD_SETS(v)         (((v) >> 24) & 0xFFu)
+#define FL2_STATUS                0x008u
+#define FL2_STATUS_INIT_DONE      (1u << 0)
+#define FL2_STATUS_COMMIT_BUSY    (1u << 1)
+#define FL2_STATUS_RETIRE_BUSY    (1u << 2)
+#define FL2_STATUS_MAINT_BUSY     (1u << 3)
+
+/* Allocation masks and commit */
+#define FL2_MASK_SHADOW(core)     (0x010u + 4u * (uint32_t)(core))
+#define FL2_MASK_ACTIVE(core)     (0x020u + 4u * (uint32_t)(core))
+#define FL2_COMMIT                0x030u
+#define FL2_COMMIT_GO             (1u << 0)
+#define FL2_COMMIT_STATUS         0x034u
+#define FL2_COMMIT_STATUS_BUSY    (1u << 0)
+#define FL2_COMMIT_STATUS_DONE    (1u << 1)
+#define FL2_COMMIT_STATUS_REJECTED (1u << 2)
+
+/* Interrupts */
+#define FL2_IRQ_STATUS            0x040u
+#define FL2_IRQ_ENABLE            0x044u
+#define FL2_IRQ_CORRECTED         (1u << 0)
+#define FL2_IRQ_UNCORRECTABLE     (1u << 1)
+#define FL2_IRQ_FATAL             (1u << 2)
+#define FL2_IRQ_UNSUPPORTED       (1u << 3)
+#define FL2_IRQ_COMMIT_DONE       (1u << 4)
+#define FL2_IRQ_COMMIT_REJECTED   (1u << 5)
+#define FL2_IRQ_RETIRE_DONE       (1u << 6)
+#define FL2_IRQ_RETIRE_REJECTED   (1u << 7)
+#define FL2_IRQ_MAINT_DONE        (1u << 8)
+#define FL2_IRQ_MAINT_REJECTED    (1u << 9)
+#define FL2_UNSUPPORTED           0x048u
+
+/* Retirement (planned) */
+#define FL2_RETIRE                0x050u
+#define FL2_RECOMMISSION          0x054u
+#define FL2_RETIRED               0x058u
+#define FL2_RETIRE_STATUS         0x05Cu
+
+/* Maintenance (planned) */
+#define FL2_MAINT_CMD             0x060u
+#define FL2_MAINT_SETWAY          0x064u
+#define FL2_MAINT_START           0x068u
+#define FL2_MAINT_END             0x06Cu
+#define FL2_MAINT_STATUS          0x070u
+
+/* Scrubber and way walker (planned) */
+#define FL2_SCRUB_CTRL            0x080u
+#define FL2_SCRUB_INTERVAL        0x084u
+#define FL2_WALK_RATE             0x088u
+
+/* Error log and lost-line list (planned) */
+#define FL2_ERR_STATUS            0x090u
+#define FL2_ERR_INFO              0x094u
+#define FL2_ERR_ADDR              0x098u
+#define FL2_ERR_CORRECTED         0x09Cu
+#define FL2_ERR_UNCORRECTABLE     0x0A0u
+#define FL2_LOST_SELECT           0x0B0u
+#define FL2_LOST_ENTRY            0x0B4u
+#define FL2_LOST_CLEAR            0x0B8u
+#define FL2_LOST_STATUS           0x0BCu
+
+#endif
