@@ -1,0 +1,11 @@
+fl2_bank_pkg.sv
+fl2_plru.sv
+fl2_dir.sv
+fl2_bank_arb.sv
+fl2_bank_lookup.sv
+fl2_bank_resolve.sv
+fl2_bank_deliver.sv
+fl2_mshr.sv
+fl2_snoop_engine.sv
+fl2_victim.sv
+fl2_bank.sv

@@ -1,0 +1,466 @@
+// One bank: pipeline, directory, MSHRs, snoop engine, write-back buffer and arrays
+//
+// Every line of the bank's address slice is ordered here. Requests and internal passes
+// enter through the arbiter and flow through P0 (select, tag read, MSHR lookup), P1
+// (hit, directory, victim, data read), P2 (tag, data and MSHR updates) and P3 (data
+// delivery). Commits of new allocation masks are applied at a cycle with no victim
+// choice in P1 and reported done once no fill reserved under the old masks is left.
+module fl2_bank
+  import fl2_pkg::*;
+  import fl2_bank_pkg::*;
+#(
+    parameter int unsigned BANK_ID = 0
+) (
+    input logic clk,
+    input logic rst_n,
+    fl2_bank_req_if.bank req,
+    fl2_rsp_if.bank rsp,
+    fl2_snp_if.bank snp,
+    fl2_mem_if.bank mem,
+    fl2_cfg_if.bank cfg
+);
+
+  // Arrays
+  fl2_array_if arr ();
+
+  fl2_array_ctrl u_array_ctrl (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .arr  (arr)
+  );
+
+  assign cfg.init_done = arr.init_done;
+
+  // Way retirement is not built yet, so no way is retired
+  way_mask_t retired;
+
+  assign retired = '0;
+
+  // Allocation masks and commit
+  way_mask_t [NUM_CORES-1:0] mask_active;
+  logic commit_pending;
+  logic commit_applied;
+  logic commit_done;
+  logic [NUM_MSHRS-1:0] old_fills;
+  logic [NUM_MSHRS-1:0] fill_pending;
+  logic p1_victim_choice;
+  logic apply_masks;
+  mshr_cmd_t mshr_cmd;
+  logic [NUM_MSHRS-1:0] p2_new_fill;
+
+  assign apply_masks = commit_pending && !p1_victim_choice;
+
+  always_comb begin
+    p2_new_fill = '0;
+    if (mshr_cmd.cmd == MCMD_ALLOC && mshr_cmd.alloc.miss) begin
+      p2_new_fill[mshr_cmd.idx] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned c = 0; c < NUM_CORES; c++) begin
+        mask_active[c] <= '1;
+      end
+      commit_pending <= 1'b0;
+      commit_applied <= 1'b0;
+      commit_done <= 1'b0;
+      old_fills <= '0;
+    end else begin
+      if (cfg.commit) begin
+        commit_pending <= 1'b1;
+        commit_done <= 1'b0;
+      end else if (apply_masks) begin
+        mask_active <= cfg.mask_next;
+        commit_pending <= 1'b0;
+        commit_applied <= 1'b1;
+        old_fills <= fill_pending | p2_new_fill;
+      end else if (commit_applied) begin
+        old_fills <= old_fills & fill_pending;
+        if ((old_fills & fill_pending) == '0) begin
+          commit_applied <= 1'b0;
+          commit_done <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign cfg.commit_done = commit_done;
+
+  // Pipeline wiring
+  pass_req_t pass_req;
+  mshr_info_t pass_info;
+  logic [NUM_CORES-1:0] grant_port;
+  logic grant_pass;
+  line_addr_t query_line;
+  cam_t query_cam;
+  logic p1_valid;
+  pipe_op_t p1_op;
+  line_data_t p1_data;
+  line_strb_t p1_strb;
+  cam_t p1_cam;
+  mshr_info_t p1_info;
+  logic p1_writes_data;
+  logic p1_alloc_wb;
+  logic p2_valid;
+  line_addr_t p2_line;
+  core_idx_t p2_port;
+  slot_idx_t p2_slot;
+  op_e p2_opcode;
+  logic p2_partial;
+  logic p2_alloc_mshr;
+  logic p2_alloc_wb;
+  logic [MSHR_COUNT_W-1:0] mshr_free;
+  mshr_idx_t mshr_free_idx;
+  logic [WB_COUNT_W-1:0] wb_free;
+  wb_idx_t wb_free_idx;
+  logic staging_idle;
+  line_data_t staging;
+
+  fl2_bank_arb u_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enable(arr.init_done),
+      .hold_ports(commit_pending),
+      .port_valid(req.valid),
+      .port_req(req.req),
+      .pass_valid(pass_req.valid),
+      .pass_set(line_set(pass_req.line)),
+      .pass_alloc_wb(pass_req.may_alloc_wb),
+      .p1_valid(p1_valid),
+      .p1_set(line_set(p1_op.line)),
+      .p1_port(p1_op.pass == PASS_PORT),
+      .p1_alloc_wb(p1_alloc_wb),
+      .p1_writes_data(p1_writes_data),
+      .p1_partial(p1_op.partial),
+      .p2_valid(p2_valid),
+      .p2_set(line_set(p2_line)),
+      .p2_alloc_mshr(p2_alloc_mshr),
+      .p2_alloc_wb(p2_alloc_wb),
+      .p2_partial(p2_partial),
+      .mshr_free(mshr_free),
+      .wb_free(wb_free),
+      .staging_idle(staging_idle),
+      .grant_port(grant_port),
+      .grant_pass(grant_pass)
+  );
+
+  assign req.ready = grant_port;
+
+  fl2_bank_lookup u_lookup (
+      .clk(clk),
+      .rst_n(rst_n),
+      .grant_port(grant_port),
+      .grant_pass(grant_pass),
+      .port_req(req.req),
+      .pass_req(pass_req),
+      .pass_info(pass_info),
+      .query_line(query_line),
+      .query_cam(query_cam),
+      .tag_rd_en(arr.tag_rd_en),
+      .tag_rd_set(arr.tag_rd_set),
+      .p1_valid(p1_valid),
+      .p1_op(p1_op),
+      .p1_data(p1_data),
+      .p1_strb(p1_strb),
+      .p1_cam(p1_cam),
+      .p1_info(p1_info),
+      .p1_writes_data(p1_writes_data),
+      .p1_alloc_wb(p1_alloc_wb)
+  );
+
+  // Victim choice
+  set_idx_t plru_set;
+  way_mask_t plru_candidates;
+  way_idx_t plru_victim;
+  logic plru_touch;
+  set_idx_t plru_touch_set;
+  way_idx_t plru_touch_way;
+
+  fl2_plru u_plru (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_set(plru_set),
+      .candidates(plru_candidates),
+      .victim(plru_victim),
+      .touch(plru_touch),
+      .touch_set(plru_touch_set),
+      .touch_way(plru_touch_way)
+  );
+
+  // P1 and P2
+  wb_alloc_t wb_alloc;
+  logic d_rsp_valid;
+  rsp_kind_e d_rsp_kind;
+  logic d_rsp_error;
+  logic d_rsp_shared;
+  mshr_idx_t d_rsp_mshr;
+  logic d_rsp_line;
+  logic d_self_wake;
+  logic d_read;
+  logic d_to_wb;
+  wb_idx_t d_wb_entry;
+  logic d_to_stage;
+  logic d_merge;
+  logic d_base_line;
+  line_data_t d_data;
+  line_strb_t d_strb;
+  bank_errors_t errors;
+
+  fl2_bank_resolve #(
+      .BANK_ID(BANK_ID)
+  ) u_resolve (
+      .clk(clk),
+      .rst_n(rst_n),
+      .p1_valid(p1_valid),
+      .p1_op(p1_op),
+      .p1_data(p1_data),
+      .p1_strb(p1_strb),
+      .p1_cam(p1_cam),
+      .p1_info(p1_info),
+      .tag_rd_raw(arr.tag_rd_raw),
+      .tag_rd_fixed(arr.tag_rd_fixed),
+      .tag_rd_single(arr.tag_rd_single),
+      .tag_rd_double(arr.tag_rd_double),
+      .mask_active(mask_active),
+      .retired(retired),
+      .plru_set(plru_set),
+      .plru_candidates(plru_candidates),
+      .plru_victim(plru_victim),
+      .plru_touch(plru_touch),
+      .plru_touch_set(plru_touch_set),
+      .plru_touch_way(plru_touch_way),
+      .tag_wr_en(arr.tag_wr_en),
+      .tag_wr_set(arr.tag_wr_set),
+      .tag_wr_row(arr.tag_wr_row),
+      .data_en(arr.data_en),
+      .data_we(arr.data_we),
+      .data_row(arr.data_row),
+      .data_word_mask(arr.data_word_mask),
+      .data_wdata(arr.data_wdata),
+      .mshr_free_idx(mshr_free_idx),
+      .wb_free_idx(wb_free_idx),
+      .staging(staging),
+      .mshr_cmd(mshr_cmd),
+      .wb_alloc(wb_alloc),
+      .p2_valid(p2_valid),
+      .p2_line(p2_line),
+      .p2_port(p2_port),
+      .p2_slot(p2_slot),
+      .p2_opcode(p2_opcode),
+      .p2_partial(p2_partial),
+      .p2_alloc_mshr(p2_alloc_mshr),
+      .p2_alloc_wb(p2_alloc_wb),
+      .d_rsp_valid(d_rsp_valid),
+      .d_rsp_kind(d_rsp_kind),
+      .d_rsp_error(d_rsp_error),
+      .d_rsp_shared(d_rsp_shared),
+      .d_rsp_mshr(d_rsp_mshr),
+      .d_rsp_line(d_rsp_line),
+      .d_self_wake(d_self_wake),
+      .d_read(d_read),
+      .d_to_wb(d_to_wb),
+      .d_wb_entry(d_wb_entry),
+      .d_to_stage(d_to_stage),
+      .d_merge(d_merge),
+      .d_base_line(d_base_line),
+      .d_data(d_data),
+      .d_strb(d_strb),
+      .p1_victim_choice(p1_victim_choice),
+      .tag_single_event(errors.tag_single),
+      .tag_double_event(errors.tag_double)
+  );
+
+  // P3
+  logic wb_line_write;
+  wb_idx_t wb_line_entry;
+  line_data_t wb_line_data;
+  logic stage_write;
+  line_data_t stage_write_data;
+  logic stage_write_error;
+  logic self_wake_valid;
+  wake_t self_wake;
+  logic mshr_wake_valid;
+  wake_t mshr_wake;
+
+  fl2_bank_deliver u_deliver (
+      .clk(clk),
+      .rst_n(rst_n),
+      .p2_port(p2_port),
+      .p2_slot(p2_slot),
+      .p2_opcode(p2_opcode),
+      .d_rsp_valid(d_rsp_valid),
+      .d_rsp_kind(d_rsp_kind),
+      .d_rsp_error(d_rsp_error),
+      .d_rsp_shared(d_rsp_shared),
+      .d_rsp_mshr(d_rsp_mshr),
+      .d_rsp_line(d_rsp_line),
+      .d_self_wake(d_self_wake),
+      .d_read(d_read),
+      .d_to_wb(d_to_wb),
+      .d_wb_entry(d_wb_entry),
+      .d_to_stage(d_to_stage),
+      .d_merge(d_merge),
+      .d_base_line(d_base_line),
+      .d_data(d_data),
+      .d_strb(d_strb),
+      .staging(staging),
+      .data_rdata(arr.data_rdata),
+      .data_rd_single(arr.data_rd_single),
+      .data_rd_double(arr.data_rd_double),
+      .rsp_valid(rsp.valid),
+      .rsp(rsp.rsp),
+      .self_wake_valid(self_wake_valid),
+      .self_wake(self_wake),
+      .wb_write(wb_line_write),
+      .wb_write_entry(wb_line_entry),
+      .wb_write_data(wb_line_data),
+      .stage_write(stage_write),
+      .stage_write_data(stage_write_data),
+      .stage_write_error(stage_write_error),
+      .data_single_event(errors.data_single),
+      .data_double_event(errors.data_double)
+  );
+
+  // Wake-ups come from retirements in P2 or from a tag-error repeat, never both at once
+  assign rsp.wake_valid = mshr_wake_valid || self_wake_valid;
+  assign rsp.wake = self_wake_valid ? self_wake : mshr_wake;
+
+  // MSHRs, snoops and write-backs
+  logic [NUM_MSHRS-1:0] snoop_done;
+  snoop_result_t [NUM_MSHRS-1:0] snoop_result;
+  lb_write_t lb_write;
+  wb_beat_write_t wb_beat;
+  line_addr_t wb_query_line;
+  logic wb_query_hit;
+  wb_idx_t wb_query_idx;
+  logic [WB_ENTRIES-1:0] wb_freed;
+  logic [WB_ENTRIES-1:0] wb_copied;
+  logic b_notify;
+  mshr_idx_t b_notify_mshr;
+  logic [WB_ENTRIES-1:0] seal;
+  logic [WB_ENTRIES-1:0] seal_dirty;
+
+  fl2_mshr u_mshr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .query_line(query_line),
+      .query_cam(query_cam),
+      .p1_valid(p1_valid),
+      .p1_set(line_set(p1_op.line)),
+      .p1_partial(p1_op.partial),
+      .p2_valid(p2_valid),
+      .p2_set(line_set(p2_line)),
+      .p2_partial(p2_partial),
+      .grant_pass(grant_pass),
+      .pass_req(pass_req),
+      .pass_info(pass_info),
+      .cmd(mshr_cmd),
+      .wb_free_idx(wb_free_idx),
+      .stage_write(stage_write),
+      .stage_write_data(stage_write_data),
+      .stage_write_error(stage_write_error),
+      .free_count(mshr_free),
+      .free_idx(mshr_free_idx),
+      .staging_idle(staging_idle),
+      .staging(staging),
+      .fill_pending(fill_pending),
+      .snoop_done(snoop_done),
+      .snoop_result(snoop_result),
+      .lb_write(lb_write),
+      .wb_query_line(wb_query_line),
+      .wb_query_hit(wb_query_hit),
+      .wb_query_idx(wb_query_idx),
+      .wb_freed(wb_freed),
+      .b_notify(b_notify),
+      .b_notify_mshr(b_notify_mshr),
+      .seal(seal),
+      .seal_dirty(seal_dirty),
+      .ar_valid(mem.ar_valid),
+      .ar_ready(mem.ar_ready),
+      .ar_id(mem.ar_id),
+      .ar_line(mem.ar_line),
+      .r_valid(mem.r_valid),
+      .r_ready(mem.r_ready),
+      .r_id(mem.r_id),
+      .r_data(mem.r_data),
+      .r_resp(mem.r_resp),
+      .r_last(mem.r_last),
+      .wake_valid(mshr_wake_valid),
+      .wake(mshr_wake),
+      .fill_error_event(errors.fill_error)
+  );
+
+  fl2_snoop_engine #(
+      .BANK_ID(BANK_ID)
+  ) u_snoop_engine (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cmd(mshr_cmd.cmd),
+      .cmd_idx(mshr_cmd.idx),
+      .cmd_port(mshr_cmd.port),
+      .alloc_line(mshr_cmd.alloc.line),
+      .alloc_targets(mshr_cmd.alloc.snoop_targets),
+      .alloc_kind(mshr_cmd.alloc.snoop_kind),
+      .alloc_owner(mshr_cmd.alloc.snoop_owner),
+      .alloc_victim(mshr_cmd.alloc.victim),
+      .alloc_victim_tag(mshr_cmd.alloc.victim_tag),
+      .alloc_victim_wb(mshr_cmd.alloc.victim_wb),
+      .wb_free_idx(wb_free_idx),
+      .snp(snp),
+      .wb_copied(wb_copied),
+      .wb_port_busy(wb_line_write),
+      .done(snoop_done),
+      .result(snoop_result),
+      .lb_write(lb_write),
+      .wb_beat(wb_beat)
+  );
+
+  fl2_victim u_victim (
+      .clk(clk),
+      .rst_n(rst_n),
+      .alloc(wb_alloc),
+      .free_count(wb_free),
+      .free_idx(wb_free_idx),
+      .query_line(wb_query_line),
+      .query_hit(wb_query_hit),
+      .query_idx(wb_query_idx),
+      .line_write(wb_line_write),
+      .line_write_entry(wb_line_entry),
+      .line_write_data(wb_line_data),
+      .beat_write(wb_beat),
+      .copied(wb_copied),
+      .seal(seal),
+      .seal_dirty(seal_dirty),
+      .freed(wb_freed),
+      .b_notify(b_notify),
+      .b_notify_mshr(b_notify_mshr),
+      .write_error_event(errors.write_error),
+      .aw_valid(mem.aw_valid),
+      .aw_ready(mem.aw_ready),
+      .aw_id(mem.aw_id),
+      .aw_line(mem.aw_line),
+      .w_valid(mem.w_valid),
+      .w_ready(mem.w_ready),
+      .w_data(mem.w_data),
+      .w_last(mem.w_last),
+      .b_valid(mem.b_valid),
+      .b_id(mem.b_id),
+      .b_resp(mem.b_resp)
+  );
+
+  // Error events, registered for the error log
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The error log and interrupts are not built yet, so nothing reads these flags
+  bank_errors_t error_events;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      error_events <= '0;
+    end else begin
+      error_events <= errors;
+    end
+  end
+
+endmodule

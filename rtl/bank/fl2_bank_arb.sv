@@ -1,0 +1,125 @@
+// Bank input arbiter
+//
+// Internal passes go first, then the ports round-robin. An operation may not start
+// while an older one on its set is in P1 or P2, and nothing starts behind an
+// operation that may write the data RAM in P2, so that write never meets a P1 read.
+// Port requests also need an MSHR and a write-back entry to be free for them, counting
+// the requests already in P1 and P2, and partial writes need the staging register.
+module fl2_bank_arb
+  import fl2_pkg::*;
+  import fl2_bank_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic enable,
+    input logic hold_ports,
+
+    // Port requests
+    input logic [NUM_CORES-1:0] port_valid,
+    input req_t [NUM_CORES-1:0] port_req,
+
+    // Internal pass
+    input logic pass_valid,
+    input set_idx_t pass_set,
+    input logic pass_alloc_wb,
+
+    // Operations in flight
+    input logic p1_valid,
+    input set_idx_t p1_set,
+    input logic p1_port,
+    input logic p1_alloc_wb,
+    input logic p1_writes_data,
+    input logic p1_partial,
+    input logic p2_valid,
+    input set_idx_t p2_set,
+    input logic p2_alloc_mshr,
+    input logic p2_alloc_wb,
+    input logic p2_partial,
+
+    // Resources
+    input logic [MSHR_COUNT_W-1:0] mshr_free,
+    input logic [WB_COUNT_W-1:0] wb_free,
+    input logic staging_idle,
+
+    output logic [NUM_CORES-1:0] grant_port,
+    output logic grant_pass
+);
+
+  logic [MSHR_COUNT_W:0] mshr_needed;
+  logic [WB_COUNT_W:0] wb_needed;
+  logic staging_ok;
+  logic open;
+
+  assign mshr_needed = (MSHR_COUNT_W + 1)'(p1_valid && p1_port) + (MSHR_COUNT_W + 1)'(p2_alloc_mshr);
+  assign wb_needed = (WB_COUNT_W + 1)'(p1_valid && p1_alloc_wb) + (WB_COUNT_W + 1)'(p2_alloc_wb);
+  assign staging_ok = staging_idle && !(p1_valid && p1_partial) && !(p2_valid && p2_partial);
+  assign open = enable && !(p1_valid && p1_writes_data);
+
+  function automatic logic set_free(set_idx_t set);
+    return !(p1_valid && p1_set == set) && !(p2_valid && p2_set == set);
+  endfunction
+
+  // Internal pass
+  logic pass_ok;
+
+  assign pass_ok = pass_valid && set_free(
+      pass_set
+  ) && (!pass_alloc_wb || ((WB_COUNT_W + 1)'(wb_free) > wb_needed));
+
+  assign grant_pass = open && pass_ok;
+
+  // Port eligibility
+  logic [NUM_CORES-1:0] eligible;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_CORES; p++) begin
+      logic wb_family;
+      logic partial;
+      wb_family = op_is_wb_family(port_req[p].op);
+      partial = op_writes_data(port_req[p].op) && strb_partial(port_req[p].strb);
+      eligible[p] = port_valid[p] && set_free(addr_set(port_req[p].addr)) && !hold_ports;
+      if (wb_family) begin
+        // One MSHR is kept back for write-backs, because an MSHR may be waiting for one
+        eligible[p] &= (MSHR_COUNT_W + 1)'(mshr_free) > mshr_needed;
+      end else begin
+        eligible[p] &= (MSHR_COUNT_W + 1)'(mshr_free) > mshr_needed + 1;
+        eligible[p] &= (WB_COUNT_W + 1)'(wb_free) > wb_needed;
+      end
+      if (partial) begin
+        eligible[p] &= staging_ok;
+      end
+    end
+  end
+
+  // Round-robin among ports, which wraps by truncation
+  core_idx_t pointer;
+
+  if ((1 << CORE_W) != NUM_CORES) begin : gen_core_count_check
+    $fatal(1, "fl2_bank_arb: NUM_CORES must be a power of two");
+  end
+
+  always_comb begin
+    grant_port = '0;
+    for (int unsigned k = 0; k < NUM_CORES; k++) begin
+      core_idx_t p;
+      p = pointer + core_idx_t'(k);
+      if (open && !pass_ok && eligible[p] && grant_port == '0) begin
+        grant_port[p] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pointer <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NUM_CORES; p++) begin
+        if (grant_port[p]) begin
+          pointer <= core_idx_t'(p + 1);
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,303 @@
+// Write-back buffer of one bank and its side of the AXI4 write channels
+//
+// An entry is allocated in P2 for a victim or a clean, receives the L2 copy of the line
+// in P3 and any dirty snoop data beat by beat, and is sealed once every snoop of the
+// line has answered. A sealed dirty entry sends its AW unless another entry of the
+// same line is still waiting for its B, and W beats follow the AW order. A sealed clean
+// entry is dropped without a write. Fills of a line with a pending entry are held by
+// the MSHRs until the entry's B, which this module reports through wb_freed.
+module fl2_victim
+  import fl2_pkg::*;
+  import fl2_bank_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Allocation in P2
+    input wb_alloc_t alloc,
+    output logic [WB_COUNT_W-1:0] free_count,
+    output wb_idx_t free_idx,
+
+    // Pending write-back lookup for a new fill
+    input line_addr_t query_line,
+    output logic query_hit,
+    output wb_idx_t query_idx,
+
+    // Data
+    input logic line_write,
+    input wb_idx_t line_write_entry,
+    input line_data_t line_write_data,
+    input wb_beat_write_t beat_write,
+    output logic [WB_ENTRIES-1:0] copied,
+
+    // Seal from the MSHRs
+    input logic [WB_ENTRIES-1:0] seal,
+    input logic [WB_ENTRIES-1:0] seal_dirty,
+
+    // Completion
+    output logic [WB_ENTRIES-1:0] freed,
+    output logic b_notify,
+    output mshr_idx_t b_notify_mshr,
+    output logic write_error_event,
+
+    // AXI write channels
+    output logic aw_valid,
+    input logic aw_ready,
+    output wb_idx_t aw_id,
+    output line_addr_t aw_line,
+    output logic w_valid,
+    input logic w_ready,
+    output beat_data_t w_data,
+    output logic w_last,
+    input logic b_valid,
+    input wb_idx_t b_id,
+    input logic [1:0] b_resp
+);
+
+  localparam int unsigned WQ_COUNT_W = $clog2(WB_ENTRIES + 1);
+
+  logic [WB_ENTRIES-1:0] valid;
+  logic [WB_ENTRIES-1:0] dirty;
+  logic [WB_ENTRIES-1:0] sealed;
+  logic [WB_ENTRIES-1:0] aw_sent;
+  logic [WB_ENTRIES-1:0] notify;
+  line_addr_t line[WB_ENTRIES];
+  mshr_idx_t owner[WB_ENTRIES];
+
+  // Free entries
+  always_comb begin
+    free_count = '0;
+    free_idx   = '0;
+    for (int e = int'(WB_ENTRIES) - 1; e >= 0; e--) begin
+      if (!valid[e]) free_idx = wb_idx_t'(e);
+    end
+    for (int unsigned e = 0; e < WB_ENTRIES; e++) begin
+      free_count += WB_COUNT_W'(!valid[e]);
+    end
+  end
+
+  // Entries retiring this cycle
+  logic [WB_ENTRIES-1:0] drop_clean;
+  logic [WB_ENTRIES-1:0] b_done;
+
+  always_comb begin
+    for (int unsigned e = 0; e < WB_ENTRIES; e++) begin
+      drop_clean[e] = valid[e] && sealed[e] && copied[e] && !dirty[e];
+      b_done[e] = b_valid && b_id == wb_idx_t'(e);
+    end
+  end
+
+  assign freed = drop_clean | b_done;
+
+  // A fill of a line is held while an entry of that line lives past this cycle
+  always_comb begin
+    query_hit = 1'b0;
+    query_idx = '0;
+    for (int unsigned e = 0; e < WB_ENTRIES; e++) begin
+      if (valid[e] && !freed[e] && line[e] == query_line) begin
+        query_hit = 1'b1;
+        query_idx = wb_idx_t'(e);
+      end
+    end
+  end
+
+  // AW choice: at most one write per line in flight
+  logic [WB_ENTRIES-1:0] aw_want;
+  logic aw_any;
+  wb_idx_t aw_pick;
+  wb_idx_t aw_pointer;
+  logic aw_load;
+
+  always_comb begin
+    for (int unsigned e = 0; e < WB_ENTRIES; e++) begin
+      aw_want[e] = valid[e] && sealed[e] && copied[e] && dirty[e] && !aw_sent[e];
+      for (int unsigned f = 0; f < WB_ENTRIES; f++) begin
+        if (f != e && valid[f] && aw_sent[f] && line[f] == line[e]) begin
+          aw_want[e] = 1'b0;
+        end
+      end
+    end
+    aw_any  = 1'b0;
+    aw_pick = '0;
+    for (int unsigned k = 0; k < WB_ENTRIES; k++) begin
+      wb_idx_t e;
+      e = aw_pointer + wb_idx_t'(k);
+      if (aw_want[e] && !aw_any) begin
+        aw_any  = 1'b1;
+        aw_pick = e;
+      end
+    end
+  end
+
+  assign aw_load = aw_any && (!aw_valid || aw_ready);
+
+  // W order queue
+  wb_idx_t wq[WB_ENTRIES];
+  logic [WB_W-1:0] wq_head;
+  logic [WB_W-1:0] wq_tail;
+  logic [WQ_COUNT_W-1:0] wq_count;
+  logic wq_push;
+  logic wq_pop;
+
+  assign wq_push = aw_valid && aw_ready;
+
+  // Beat RAMs, one per beat of the line so a whole line is written in one cycle
+  logic [BEATS_PER_LINE-1:0] ram_wr_en;
+  wb_idx_t ram_wr_addr;
+  beat_data_t ram_wr_data[BEATS_PER_LINE];
+  logic [BEATS_PER_LINE-1:0] ram_rd_en;
+  beat_data_t ram_rd_data[BEATS_PER_LINE];
+
+  always_comb begin
+    for (int unsigned b = 0; b < BEATS_PER_LINE; b++) begin
+      ram_wr_en[b]   = line_write || (beat_write.valid && beat_write.beat == beat_idx_t'(b));
+      ram_wr_data[b] = line_write ? line_write_data[b*BEAT_W+:BEAT_W] : beat_write.data;
+    end
+    ram_wr_addr = line_write ? line_write_entry : beat_write.entry;
+  end
+
+  // W beat reads feed a two-entry output queue
+  beat_idx_t rd_beat;
+  logic rd_inflight;
+  beat_idx_t rd_inflight_beat;
+  logic [1:0] out_count;
+  beat_data_t out_data[2];
+  logic out_last[2];
+  logic out_head;
+  logic rd_issue;
+  logic out_pop;
+
+  assign out_pop  = w_valid && w_ready;
+  assign rd_issue = wq_count != '0 && (2'(out_count) + 2'(rd_inflight) - 2'(out_pop)) < 2'd2;
+  assign wq_pop   = rd_issue && rd_beat == beat_idx_t'(BEATS_PER_LINE - 1);
+
+  always_comb begin
+    for (int unsigned b = 0; b < BEATS_PER_LINE; b++) begin
+      ram_rd_en[b] = rd_issue && rd_beat == beat_idx_t'(b);
+    end
+  end
+
+  for (genvar b = 0; b < BEATS_PER_LINE; b++) begin : gen_beat_ram
+    fl2_sram_2p #(
+        .DEPTH(WB_ENTRIES),
+        .WIDTH(BEAT_W)
+    ) u_beat_ram (
+        .clk(clk),
+        .rd_en(ram_rd_en[b]),
+        .rd_addr(wq[wq_head]),
+        .rd_data(ram_rd_data[b]),
+        .wr_en(ram_wr_en[b]),
+        .wr_addr(ram_wr_addr),
+        .wr_data(ram_wr_data[b])
+    );
+  end
+
+  assign w_valid = out_count != '0;
+  assign w_data  = out_data[out_head];
+  assign w_last  = out_last[out_head];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_beat <= '0;
+      rd_inflight <= 1'b0;
+      rd_inflight_beat <= '0;
+      out_count <= '0;
+      out_head <= 1'b0;
+    end else begin
+      rd_inflight <= rd_issue;
+      rd_inflight_beat <= rd_beat;
+      if (rd_issue) begin
+        rd_beat <= rd_beat + 1'b1;
+      end
+      out_count <= out_count + 2'(rd_inflight) - 2'(out_pop);
+      if (out_pop) begin
+        out_head <= !out_head;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_inflight) begin
+      out_data[out_head^out_count[0]^out_pop] <= ram_rd_data[rd_inflight_beat];
+      out_last[out_head ^ out_count[0] ^ out_pop] <=
+          rd_inflight_beat == beat_idx_t'(BEATS_PER_LINE - 1);
+    end
+  end
+
+  // Entry state
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid <= '0;
+      dirty <= '0;
+      sealed <= '0;
+      copied <= '0;
+      aw_sent <= '0;
+      notify <= '0;
+      aw_valid <= 1'b0;
+      aw_pointer <= '0;
+      wq_head <= '0;
+      wq_tail <= '0;
+      wq_count <= '0;
+    end else begin
+      for (int unsigned e = 0; e < WB_ENTRIES; e++) begin
+        if (freed[e]) begin
+          valid[e]   <= 1'b0;
+          sealed[e]  <= 1'b0;
+          copied[e]  <= 1'b0;
+          aw_sent[e] <= 1'b0;
+          dirty[e]   <= 1'b0;
+        end
+        if (seal[e]) begin
+          sealed[e] <= 1'b1;
+          dirty[e]  <= dirty[e] || seal_dirty[e];
+        end
+      end
+      if (line_write) begin
+        copied[line_write_entry] <= 1'b1;
+      end
+      if (alloc.valid) begin
+        valid[free_idx]   <= 1'b1;
+        dirty[free_idx]   <= alloc.dirty;
+        sealed[free_idx]  <= alloc.sealed;
+        copied[free_idx]  <= 1'b0;
+        aw_sent[free_idx] <= 1'b0;
+        notify[free_idx]  <= alloc.notify;
+      end
+
+      if (aw_load) begin
+        aw_valid <= 1'b1;
+        aw_sent[aw_pick] <= 1'b1;
+        aw_pointer <= aw_pick + wb_idx_t'(1);
+      end else if (aw_ready) begin
+        aw_valid <= 1'b0;
+      end
+
+      if (wq_push) begin
+        wq_tail <= wq_tail + 1'b1;
+      end
+      if (wq_pop) begin
+        wq_head <= wq_head + 1'b1;
+      end
+      wq_count <= wq_count + WQ_COUNT_W'(wq_push) - WQ_COUNT_W'(wq_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc.valid) begin
+      line[free_idx]  <= alloc.line;
+      owner[free_idx] <= alloc.mshr;
+    end
+    if (aw_load) begin
+      aw_id   <= aw_pick;
+      aw_line <= line[aw_pick];
+    end
+    if (wq_push) begin
+      wq[wq_tail] <= aw_id;
+    end
+  end
+
+  assign b_notify = b_valid && notify[b_id];
+  assign b_notify_mshr = owner[b_id];
+  assign write_error_event = b_valid && (b_resp inside {RESP_SLVERR, RESP_DECERR});
+
+endmodule
