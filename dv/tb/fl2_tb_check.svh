@@ -1,0 +1,311 @@
+// Clocking of the L1 models, coherence and inclusion checks, watchdog
+
+  // Port sampling
+  function automatic ace_s2m_t sample_core(int c);
+    ace_s2m_t sampled;
+    sampled.arready = ace_arready[c];
+    sampled.rvalid = ace_rvalid[c];
+    sampled.rid = ace_rid[c];
+    sampled.rdata = ace_rdata[c];
+    sampled.rresp = ace_rresp[c];
+    sampled.rlast = ace_rlast[c];
+    sampled.awready = ace_awready[c];
+    sampled.wready = ace_wready[c];
+    sampled.bvalid = ace_bvalid[c];
+    sampled.bid = ace_bid[c];
+    sampled.bresp = ace_bresp[c];
+    sampled.acvalid = ace_acvalid[c];
+    sampled.acaddr = ace_acaddr[c];
+    sampled.acsnoop = ace_acsnoop[c];
+    sampled.crready = ace_crready[c];
+    sampled.cdready = ace_cdready[c];
+    return sampled;
+  endfunction
+
+  // L1 models, sampled and driven on the rising edge
+  always @(posedge clk) begin
+    ace_s2m_t sampled;
+    tb_cycle++;
+    if (!rst_n) begin
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (reset_seen) l1[c].check_reset(sample_core(c));
+        l1[c].reset();
+      end
+      reset_seen = 1'b1;
+      cycles_since_reset = 0;
+      traffic_since_reset = 1'b0;
+      reset_progress = tb_cycle;
+    end else begin
+      reset_seen = 1'b0;
+      cycles_since_reset++;
+      for (int c = 0; c < NUM_CORES; c++) begin
+        sampled = sample_core(c);
+        if (cycles_since_reset < SETS_PER_BANK) l1[c].check_reset(sampled);
+        if (cycles_since_reset == SETS_PER_BANK + 4 && !traffic_since_reset &&
+            !(sampled.arready && sampled.awready)) begin
+          tb_error($sformatf("core %0d: ARREADY/AWREADY still low %0d cycles after reset",
+                             c, cycles_since_reset));
+        end
+        l1[c].tick(sampled);
+      end
+      check_coherence();
+      check_cleans();
+    end
+
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (l1[c].out.arvalid || l1[c].out.awvalid) traffic_since_reset = 1'b1;
+      ace_arvalid[c] <= l1[c].out.arvalid;
+      ace_arid[c] <= l1[c].out.arid;
+      ace_araddr[c] <= l1[c].out.araddr;
+      ace_arlen[c] <= l1[c].out.arlen;
+      ace_arsize[c] <= l1[c].out.arsize;
+      ace_arburst[c] <= l1[c].out.arburst;
+      ace_arlock[c] <= l1[c].out.arlock;
+      ace_arcache[c] <= 4'b0011;
+      ace_arprot[c] <= 3'b000;
+      ace_arsnoop[c] <= l1[c].out.arsnoop;
+      ace_ardomain[c] <= l1[c].out.ardomain;
+      ace_arbar[c] <= l1[c].out.arbar;
+      ace_rready[c] <= l1[c].out.rready;
+      ace_rack[c] <= l1[c].out.rack;
+      ace_awvalid[c] <= l1[c].out.awvalid;
+      ace_awid[c] <= l1[c].out.awid;
+      ace_awaddr[c] <= l1[c].out.awaddr;
+      ace_awlen[c] <= l1[c].out.awlen;
+      ace_awsize[c] <= l1[c].out.awsize;
+      ace_awburst[c] <= l1[c].out.awburst;
+      ace_awlock[c] <= l1[c].out.awlock;
+      ace_awcache[c] <= 4'b0011;
+      ace_awprot[c] <= 3'b000;
+      ace_awsnoop[c] <= l1[c].out.awsnoop;
+      ace_awdomain[c] <= l1[c].out.awdomain;
+      ace_awbar[c] <= l1[c].out.awbar;
+      ace_wvalid[c] <= l1[c].out.wvalid;
+      ace_wdata[c] <= l1[c].out.wdata;
+      ace_wstrb[c] <= l1[c].out.wstrb;
+      ace_wlast[c] <= l1[c].out.wlast;
+      ace_bready[c] <= l1[c].out.bready;
+      ace_wack[c] <= l1[c].out.wack;
+      ace_acready[c] <= l1[c].out.acready;
+      ace_crvalid[c] <= l1[c].out.crvalid;
+      ace_crresp[c] <= l1[c].out.crresp;
+      ace_cdvalid[c] <= l1[c].out.cdvalid;
+      ace_cddata[c] <= l1[c].out.cddata;
+      ace_cdlast[c] <= l1[c].out.cdlast;
+    end
+  end
+
+  // Single writer, multiple readers, on every line whose L1 state changed this cycle.
+  // States only change inside tick(), so this covers every cycle.
+  bit inclusion_pending[line_addr_t];
+
+  function automatic void check_coherence();
+    line_addr_t line;
+    while (1) begin
+      bit any;
+      any = 1'b0;
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (l1[c].changed.size() > 0) begin
+          line = l1[c].changed.pop_front();
+          check_single_writer(line);
+          inclusion_pending[line] = 1'b1;
+          any = 1'b1;
+        end
+      end
+      if (!any) break;
+    end
+  endfunction
+
+  function automatic void check_single_writer(line_addr_t line);
+    int unsigned holders;
+    int unsigned unique_count;
+    int unsigned dirty_count;
+    string states;
+    l1_state_e current;
+    holders = 0;
+    unique_count = 0;
+    dirty_count = 0;
+    states = "";
+    for (int c = 0; c < NUM_CORES; c++) begin
+      current = l1[c].get_state(line);
+      states = {states, " ", state_name(current)};
+      if (current != L1_I) holders++;
+      if (current inside {L1_UC, L1_UD}) unique_count++;
+      if (current inside {L1_UD, L1_SD}) dirty_count++;
+    end
+    if ((unique_count > 0 && holders > 1) || dirty_count > 1) begin
+      tb_error($sformatf("single writer broken on line %08h, L1 states%s", line_base(line),
+                         states));
+    end
+  endfunction
+
+  // Memory must be up to date when CleanShared or CleanInvalid completes
+  function automatic void check_cleans();
+    fl2_tb_txn txn;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      while (l1[c].cleaned.size() > 0) begin
+        txn = l1[c].cleaned.pop_front();
+        if (u_mem.line_lost(txn.line)) continue;
+        shadow.memory_check(txn.line, txn.start_version, u_mem.read_line(txn.line),
+                            $sformatf("core %0d %s", c, txn_name(txn.kind)));
+      end
+    end
+  endfunction
+
+  // Tag array through the back door. Entries are corrected with the SECDED code first, so
+  // a test may flip tag bits while the inclusion check runs.
+  logic [TAG_CHECK_W-1:0] tag_columns[TAG_ENTRY_W];
+
+  function automatic void build_tag_columns();
+    int unsigned index;
+    index = 0;
+    for (int weight = 3; weight <= TAG_CHECK_W; weight += 2) begin
+      for (int unsigned value = 0; value < (1 << TAG_CHECK_W); value++) begin
+        if ($countones(value) == weight && index < TAG_ENTRY_W) begin
+          tag_columns[index] = TAG_CHECK_W'(value);
+          index++;
+        end
+      end
+    end
+  endfunction
+
+  function automatic bit decode_tag_code(logic [TAG_CODE_W-1:0] code, output tag_entry_t entry);
+    logic [TAG_ENTRY_W-1:0] bits;
+    logic [TAG_CHECK_W-1:0] check;
+    logic [TAG_CHECK_W-1:0] syndrome;
+    bits = code[TAG_ENTRY_W-1:0];
+    check = '0;
+    for (int i = 0; i < TAG_ENTRY_W; i++) if (bits[i]) check ^= tag_columns[i];
+    syndrome = check ^ code[TAG_CODE_W-1:TAG_ENTRY_W];
+    entry = tag_entry_t'(bits);
+    if (syndrome == '0 || $countones(syndrome) == 1) return 1'b1;
+    for (int i = 0; i < TAG_ENTRY_W; i++) begin
+      if (syndrome == tag_columns[i]) begin
+        bits[i] = ~bits[i];
+        entry = tag_entry_t'(bits);
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic string tag_ram_path(int unsigned bank);
+    return $sformatf("fl2_tb.u_dut.gen_bank[%0d].u_bank.u_array_ctrl.u_tag_ram", bank);
+  endfunction
+
+  // Finds the valid L2 entry of a line; two valid entries with one tag are an error
+  function automatic bit l2_lookup(addr_t addr, output tag_entry_t entry, output int way);
+    fl2_sram_backdoor_pkg::bd_row_t row;
+    tag_entry_t candidate;
+    int unsigned hits;
+    row = fl2_sram_backdoor_pkg::bd_read_row(tag_ram_path(int'(addr_bank(addr))),
+                                             int'(addr_set(addr)));
+    hits = 0;
+    way = -1;
+    entry = '0;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (!decode_tag_code(row[w*TAG_CODE_W+:TAG_CODE_W], candidate)) continue;
+      if (candidate.valid && candidate.tag == addr_tag(addr)) begin
+        hits++;
+        if (hits == 1) begin
+          entry = candidate;
+          way = w;
+        end
+      end
+    end
+    if (hits > 1) tb_error($sformatf("line %08h valid in %0d ways of the L2", addr, hits));
+    return hits > 0;
+  endfunction
+
+  // Every line an L1 holds is valid in the L2 with the core's holder bit, and a core that
+  // holds it UC, UD or SD is the recorded owner
+  function automatic void check_inclusion(line_addr_t line);
+    tag_entry_t entry;
+    int way;
+    bit found;
+    bit looked;
+    l1_state_e current;
+    looked = 1'b0;
+    found = 1'b0;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      current = l1[c].get_state(line);
+      if (current == L1_I) continue;
+      if (!looked) begin
+        found = l2_lookup(line_base(line), entry, way);
+        looked = 1'b1;
+      end
+      if (!found) begin
+        tb_error($sformatf("inclusion: core %0d holds line %08h in %s, not valid in the L2", c,
+                           line_base(line), state_name(current)));
+      end else if (!entry.holders[c]) begin
+        tb_error($sformatf("inclusion: core %0d holds line %08h in %s, L2 way %0d holders %b",
+                           c, line_base(line), state_name(current), way, entry.holders));
+      end else if (current inside {L1_UC, L1_UD, L1_SD} &&
+                   !(entry.owner_valid && int'(entry.owner) == c)) begin
+        tb_error($sformatf("owner: core %0d holds line %08h in %s, L2 way %0d owner %0s%0d", c,
+                           line_base(line), state_name(current), way,
+                           entry.owner_valid ? "" : "none, last ", entry.owner));
+      end
+    end
+  endfunction
+
+  // Between edges the arrays are settled: lines that changed, plus a sweep of every held
+  // line every sweep_interval cycles
+  always @(negedge clk) begin
+    line_addr_t line;
+    if (rst_n && !in_reset && inclusion_check && !test_finished) begin
+      foreach (inclusion_pending[line]) check_inclusion(line);
+      inclusion_pending.delete();
+      if (tb_cycle % sweep_interval == 0) begin
+        for (int c = 0; c < NUM_CORES; c++) begin
+          foreach (l1[c].state[line]) begin
+            if (l1[c].state[line] != L1_I) check_inclusion(line);
+          end
+        end
+      end
+    end else begin
+      inclusion_pending.delete();
+    end
+  end
+
+  // Watchdog: a cycle limit per test, and a limit on cycles without any completed
+  // transaction or request while work is outstanding
+  function automatic void dump_outstanding();
+    for (int c = 0; c < NUM_CORES; c++) begin
+      $display("core %0d: %0d requests, %0d transactions, %0d snoops, %0d CD lines in flight",
+               c, l1[c].req_count, l1[c].txn_count, l1[c].snoops.size(), l1[c].cd_lines.size());
+      foreach (l1[c].busy[line]) begin
+        $display("  %s line %08h since cycle %0d, %0s, %0d beats", l1[c].busy[line].describe(),
+                 line_base(line), l1[c].busy[line].start_cycle,
+                 l1[c].busy[line].accepted ? "accepted" : "not accepted",
+                 l1[c].busy[line].beats);
+      end
+      foreach (l1[c].snoops[i]) begin
+        $display("  snoop %s line %08h", snoop_name(l1[c].snoops[i].kind),
+                 line_base(l1[c].snoops[i].line));
+      end
+    end
+    $display("memory: %0d transactions in flight", u_mem.outstanding());
+  endfunction
+
+  always @(posedge clk) begin
+    longint unsigned last;
+    bit busy;
+    if (!test_finished) begin
+      last = reset_progress;
+      busy = 1'b0;
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (l1[c].last_progress > last) last = l1[c].last_progress;
+        if (!l1[c].idle()) busy = 1'b1;
+      end
+      if (tb_cycle >= max_cycles) begin
+        tb_error($sformatf("watchdog: cycle limit of %0d reached", max_cycles));
+        dump_outstanding();
+        finish_test("cycle limit");
+      end else if (busy && tb_cycle - last > idle_limit) begin
+        tb_error($sformatf("watchdog: no progress for %0d cycles", idle_limit));
+        dump_outstanding();
+        finish_test("no progress");
+      end
+    end
+  end

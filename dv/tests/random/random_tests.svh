@@ -1,0 +1,343 @@
+// Random tests: weighted request mixes from every core on fixed line pools
+
+  // Generator settings
+  int unsigned gen_weight[REQ_RAW+1];
+  int unsigned gen_requests = 200;
+  int unsigned gen_in_flight = 6;
+  int unsigned gen_gap_max = 6;
+  int unsigned gen_full_line_pct = 30;
+  int unsigned gen_make_unique_pct = 0;
+  int unsigned gen_resets = 0;
+  addr_t gen_lines[$];
+  int unsigned generators_running = 0;
+
+  function automatic void gen_clear();
+    foreach (gen_weight[i]) gen_weight[i] = 0;
+    gen_lines.delete();
+  endfunction
+
+  // Line pools
+  function automatic void pool_hot();
+    gen_lines.push_back(make_addr(0, 3, 32'h11));
+    gen_lines.push_back(make_addr(0, 3, 32'h22));
+    gen_lines.push_back(make_addr(NUM_BANKS - 1, 3, 32'h11));
+    gen_lines.push_back(make_addr(NUM_BANKS - 1, SETS_PER_BANK - 1, 32'h33));
+  endfunction
+
+  // More lines in each set than it has ways, so misses evict and back-invalidate
+  function automatic void pool_conflict(int unsigned sets, int unsigned per_set);
+    for (int unsigned s = 0; s < sets; s++) begin
+      for (int unsigned t = 0; t < per_set; t++) begin
+        gen_lines.push_back(make_addr(s % NUM_BANKS, 5 + s / NUM_BANKS, 32'h200 + 7 * t + s));
+      end
+    end
+  endfunction
+
+  function automatic void pool_wide(int unsigned count);
+    for (int unsigned i = 0; i < count; i++) begin
+      gen_lines.push_back(addr_t'($urandom_range(32'h000F_FFFF, 0)) & ~addr_t'(LINE_BYTES - 1));
+    end
+  endfunction
+
+  function automatic req_kind_e pick_kind();
+    int unsigned total;
+    int unsigned draw;
+    total = 0;
+    foreach (gen_weight[i]) total += gen_weight[i];
+    draw = random_range(0, total - 1);
+    foreach (gen_weight[i]) begin
+      if (draw < gen_weight[i]) return req_kind_e'(i);
+      draw -= gen_weight[i];
+    end
+    return REQ_LOAD;
+  endfunction
+
+  // Store strobes: a whole line, one 64-bit word, or scattered bytes
+  function automatic line_strb_t random_strobes();
+    line_strb_t strb;
+    if (chance(gen_full_line_pct)) return '1;
+    if (chance(70)) return line_strb_t'(8'hFF) << (8 * random_range(0, WORDS_PER_LINE - 1));
+    strb = {$urandom, $urandom};
+    if (strb == '0) strb[random_range(0, LINE_BYTES - 1)] = 1'b1;
+    return strb;
+  endfunction
+
+  // A legal NoSnoop shape inside the line
+  function automatic void random_nosnoop_shape(fl2_tb_req req);
+    int unsigned bytes;
+    int unsigned offset;
+    int unsigned aligned;
+    int unsigned beats;
+    if (chance(15)) begin
+      req.burst = BURST_WRAP;
+      req.size = 3'd4;
+      req.len = 8'd3;
+      req.addr = line_base(req.line) | addr_t'(BEAT_BYTES * random_range(0, 3));
+      return;
+    end
+    req.burst = BURST_INCR;
+    req.size = 3'(random_range(0, 4));
+    bytes = 1 << req.size;
+    offset = random_range(0, LINE_BYTES - 1);
+    aligned = offset & ~(bytes - 1);
+    beats = (LINE_BYTES - aligned) / bytes;
+    if (beats > 8) beats = 8;
+    req.len = 8'(random_range(0, beats - 1));
+    req.addr = line_base(req.line) | addr_t'(chance(50) ? offset : aligned);
+  endfunction
+
+  // One of the malformed or unsupported requests of the specification
+  function automatic fl2_tb_txn random_malformed(addr_t base);
+    line_data_t data;
+    data = random_line();
+    case (random_range(0, 14))
+      0: return ace_read_txn(base, ARSNOOP_READ_NOSNOOP, 2'b00, 8'd1, 3'd4, BURST_FIXED);
+      1: return ace_read_txn(base + 48, ARSNOOP_READ_NOSNOOP, 2'b11, 8'd3, 3'd4, BURST_INCR);
+      2: return ace_read_txn(base, ARSNOOP_READ_SHARED, 2'b01, 8'd1, 3'd4, BURST_INCR);
+      3: return ace_read_txn(base, 4'b0000, 2'b01, 8'd3, 3'd4, BURST_INCR);
+      4: return ace_read_txn(base, 4'b0010, 2'b10, 8'd3, 3'd4, BURST_INCR);
+      5: return ace_read_txn(base, 4'b1110, 2'b01, 8'd0, 3'd4, BURST_INCR);
+      6: return ace_read_txn(base, ARSNOOP_READ_SHARED, 2'b01, 8'd3, 3'd4, BURST_INCR, 2'b01);
+      7: return ace_read_txn(base, ARSNOOP_CLEAN_UNIQUE, 2'b11, 8'd3, 3'd4, BURST_INCR);
+      8: return ace_read_txn(base, ARSNOOP_READ_NOSNOOP, 2'b00, 8'd0, 3'd5, BURST_INCR);
+      9: return ace_write_txn(base, 3'b000, 2'b01, 8'd3, 3'd4, BURST_INCR, data, '1);
+      10: return ace_write_txn(base, AWSNOOP_WRITE_NOSNOOP, 2'b00, 8'd3, 3'd4, BURST_INCR, data,
+                               '1, 2'b10);
+      11: return ace_write_txn(base, AWSNOOP_WRITE_BACK, 2'b01, 8'd1, 3'd4, BURST_INCR, data, '1);
+      12: return ace_write_txn(base + 32, AWSNOOP_WRITE_NOSNOOP, 2'b11, 8'd3, 3'd4, BURST_INCR,
+                               data, '1);
+      13: return ace_read_txn(base, ARSNOOP_READ_NOSNOOP, 2'b00, 8'd1, 3'd4, BURST_WRAP);
+      default: return ace_write_txn(base, AWSNOOP_EVICT, 2'b00, 8'd3, 3'd4, BURST_INCR, data, '1);
+    endcase
+  endfunction
+
+  function automatic fl2_tb_req random_request(int core);
+    fl2_tb_req req;
+    req_kind_e kind;
+    addr_t addr;
+    line_data_t data;
+    line_strb_t strb;
+    fl2_tb_txn txn;
+    kind = pick_kind();
+    addr = gen_lines[random_range(0, gen_lines.size() - 1)];
+    if (kind == REQ_RAW) begin
+      txn = random_malformed(addr);
+      txn.lock = chance(10);
+      return ace_raw_start(core, txn);
+    end
+    data = random_line();
+    strb = random_strobes();
+    if (kind == REQ_WRITE_NOSNOOP) strb = '1;
+    req = l1_request(core, kind, addr, data, strb);
+    if (kind == REQ_STORE) req.via_make_unique = req.strb == '1 && chance(gen_make_unique_pct);
+    if (kind inside {REQ_READ_NOSNOOP, REQ_WRITE_NOSNOOP}) begin
+      random_nosnoop_shape(req);
+      if (kind == REQ_WRITE_NOSNOOP && chance(40)) req.strb = random_strobes();
+    end
+    return req;
+  endfunction
+
+  task automatic generate_requests(int core);
+    fl2_tb_req live[$];
+    for (int unsigned n = 0; n < gen_requests; n++) begin
+      while (1) begin
+        for (int i = live.size() - 1; i >= 0; i--) if (live[i].done) live.delete(i);
+        if (live.size() < gen_in_flight && !in_reset) break;
+        @(posedge clk);
+      end
+      repeat (random_range(0, gen_gap_max)) @(posedge clk);
+      live.push_back(random_request(core));
+    end
+    foreach (live[i]) l1_wait(live[i]);
+    generators_running--;
+  endtask
+
+  task automatic reset_in_traffic();
+    for (int unsigned n = 0; n < gen_resets; n++) begin
+      wait_cycles(random_range(1500, 4000));
+      if (generators_running == 0) break;
+      $display("reset in traffic at cycle %0d", tb_cycle);
+      apply_reset(random_range(1, 6));
+    end
+  endtask
+
+  task automatic run_generators();
+    generators_running = NUM_CORES;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      fork
+        automatic int core = c;
+        generate_requests(core);
+      join_none
+    end
+    if (gen_resets > 0) begin
+      fork
+        reset_in_traffic();
+      join_none
+    end
+    while (generators_running > 0) @(posedge clk);
+  endtask
+
+  // Test table. A test sets the mix, the lines, the backpressure and the shapes, then runs
+  // the generators; the final flush and compare follow in fl2_tb.
+  task automatic run_random(input string name, output bit found);
+    found = 1'b1;
+    gen_clear();
+    set_backpressure(1);
+    case (name)
+      // One transaction type each, with only what it needs to be legal
+      "rand_read_shared": begin
+        gen_weight[REQ_LOAD] = 6;
+        gen_weight[REQ_DROP] = 4;
+        pool_wide(40);
+        pool_conflict(2, NUM_WAYS + 4);
+      end
+      "rand_read_unique": begin
+        gen_weight[REQ_STORE] = 1;
+        pool_hot();
+        pool_conflict(1, NUM_WAYS + 2);
+      end
+      "rand_clean_unique": begin
+        gen_weight[REQ_LOAD] = 5;
+        gen_weight[REQ_UPGRADE] = 5;
+        pool_hot();
+        pool_wide(8);
+      end
+      "rand_make_unique": begin
+        gen_weight[REQ_STORE] = 1;
+        gen_full_line_pct = 100;
+        gen_make_unique_pct = 100;
+        pool_hot();
+        pool_conflict(1, NUM_WAYS + 2);
+      end
+      "rand_read_nosnoop": begin
+        gen_weight[REQ_READ_NOSNOOP] = 1;
+        pool_hot();
+        pool_wide(24);
+      end
+      "rand_write_nosnoop": begin
+        gen_weight[REQ_WRITE_NOSNOOP] = 1;
+        pool_hot();
+        pool_wide(24);
+      end
+      "rand_write_back": begin
+        gen_weight[REQ_STORE] = 5;
+        gen_weight[REQ_EVICT] = 5;
+        pool_hot();
+        pool_wide(24);
+      end
+      "rand_write_clean": begin
+        gen_weight[REQ_STORE] = 5;
+        gen_weight[REQ_CLEAN] = 5;
+        pool_hot();
+        pool_wide(16);
+      end
+      "rand_evict": begin
+        gen_weight[REQ_LOAD] = 5;
+        gen_weight[REQ_EVICT] = 5;
+        pool_hot();
+        pool_wide(24);
+      end
+      "rand_clean_shared": begin
+        gen_weight[REQ_STORE] = 4;
+        gen_weight[REQ_LOAD] = 2;
+        gen_weight[REQ_CLEAN_SHARED] = 4;
+        pool_hot();
+        pool_wide(16);
+      end
+      "rand_clean_invalid": begin
+        gen_weight[REQ_STORE] = 4;
+        gen_weight[REQ_LOAD] = 2;
+        gen_weight[REQ_CLEAN_INVALID] = 4;
+        pool_hot();
+        pool_wide(16);
+      end
+      "rand_make_invalid": begin
+        gen_weight[REQ_STORE] = 4;
+        gen_weight[REQ_LOAD] = 3;
+        gen_weight[REQ_MAKE_INVALID] = 3;
+        pool_hot();
+        pool_wide(16);
+      end
+      "rand_unsupported": begin
+        gen_weight[REQ_RAW] = 4;
+        gen_weight[REQ_LOAD] = 3;
+        gen_weight[REQ_STORE] = 3;
+        pool_hot();
+        pool_wide(8);
+      end
+
+      // Use case 1: loads, stores, upgrades and evictions from every core
+      "uc1_hot": begin
+        uc1_mix();
+        pool_hot();
+        gen_requests = 300;
+      end
+      "uc1_conflict": begin
+        uc1_mix();
+        pool_conflict(2 * NUM_BANKS, NUM_WAYS + NUM_WAYS / 2);
+        gen_requests = 300;
+      end
+      "uc1_all_types": begin
+        uc1_mix();
+        gen_weight[REQ_READ_NOSNOOP] = 3;
+        gen_weight[REQ_WRITE_NOSNOOP] = 3;
+        gen_weight[REQ_CLEAN_SHARED] = 2;
+        gen_weight[REQ_CLEAN_INVALID] = 2;
+        gen_weight[REQ_MAKE_INVALID] = 1;
+        gen_weight[REQ_RAW] = 1;
+        gen_make_unique_pct = 50;
+        pool_hot();
+        pool_conflict(NUM_BANKS, NUM_WAYS + 2);
+        gen_requests = 300;
+      end
+      "uc1_backpressure": begin
+        uc1_mix();
+        gen_weight[REQ_READ_NOSNOOP] = 2;
+        gen_weight[REQ_WRITE_NOSNOOP] = 2;
+        gen_make_unique_pct = 30;
+        set_backpressure(2);
+        set_shapes(-1, 30, 12);
+        pool_hot();
+        pool_conflict(NUM_BANKS, NUM_WAYS + 2);
+        gen_requests = 200;
+      end
+      "uc1_same_id": begin
+        uc1_mix();
+        gen_weight[REQ_READ_NOSNOOP] = 2;
+        gen_weight[REQ_WRITE_NOSNOOP] = 2;
+        set_ids(-1, 3, 3, 5, 5);
+        pool_hot();
+        pool_conflict(2, NUM_WAYS + 4);
+        gen_requests = 250;
+      end
+      "uc1_wrap_quick_snoops": begin
+        uc1_mix();
+        set_backpressure(0);
+        set_shapes(-1, 60, 16);
+        gen_in_flight = 10;
+        gen_gap_max = 1;
+        pool_hot();
+        pool_conflict(NUM_BANKS, NUM_WAYS + 2);
+        gen_requests = 300;
+      end
+      "uc1_reset": begin
+        uc1_mix();
+        gen_weight[REQ_WRITE_NOSNOOP] = 2;
+        gen_resets = 3;
+        pool_hot();
+        pool_conflict(NUM_BANKS, NUM_WAYS + 2);
+        gen_requests = 400;
+      end
+      default: found = 1'b0;
+    endcase
+    if (found) run_generators();
+  endtask
+
+  function automatic void uc1_mix();
+    gen_weight[REQ_LOAD] = 30;
+    gen_weight[REQ_STORE] = 30;
+    gen_weight[REQ_UPGRADE] = 10;
+    gen_weight[REQ_EVICT] = 12;
+    gen_weight[REQ_CLEAN] = 6;
+    gen_weight[REQ_DROP] = 8;
+  endfunction
