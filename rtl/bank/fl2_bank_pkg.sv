@@ -131,6 +131,13 @@ package fl2_bank_pkg;
     logic may_alloc_wb;
   } pass_req_t;
 
+  // MSHR entry state
+  typedef enum logic [1:0] {
+    M_FREE = 2'd0,
+    M_ACTIVE = 2'd1,
+    M_RESERVED = 2'd2
+  } mshr_state_e;
+
   // MSHR update made by the operation in P2
   typedef enum logic [3:0] {
     MCMD_NONE = 4'd0,

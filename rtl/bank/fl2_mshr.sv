@@ -77,12 +77,6 @@ module fl2_mshr
     output logic fill_error_event
 );
 
-  typedef enum logic [1:0] {
-    M_FREE = 2'd0,
-    M_ACTIVE = 2'd1,
-    M_RESERVED = 2'd2
-  } mshr_state_e;
-
   typedef enum logic [2:0] {
     ST_IDLE = 3'd0,
     ST_LOADING = 3'd1,

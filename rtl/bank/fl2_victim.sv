@@ -218,9 +218,8 @@ module fl2_victim
 
   always_ff @(posedge clk) begin
     if (rd_inflight) begin
-      out_data[out_head^out_count[0]^out_pop] <= ram_rd_data[rd_inflight_beat];
-      out_last[out_head ^ out_count[0] ^ out_pop] <=
-          rd_inflight_beat == beat_idx_t'(BEATS_PER_LINE - 1);
+      out_data[out_head^out_count[0]] <= ram_rd_data[rd_inflight_beat];
+      out_last[out_head^out_count[0]] <= rd_inflight_beat == beat_idx_t'(BEATS_PER_LINE - 1);
     end
   end
 

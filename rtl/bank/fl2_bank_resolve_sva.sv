@@ -1,0 +1,55 @@
+// Assertions on P1 and P2, bound into fl2_bank_resolve
+module fl2_bank_resolve_sva
+  import fl2_pkg::*;
+  import fl2_bank_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic n_read,
+    input logic p2_data_we,
+    input logic p1_valid,
+    input pass_e p1_pass,
+    input mshr_idx_t p1_mshr,
+    input logic hit,
+    input logic single_error,
+    input way_mask_t hit_ways,
+    input logic info_miss,
+    input way_idx_t info_way,
+    input way_idx_t hit_way
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  assert property (!(n_read && p2_data_we))
+  else $error("data RAM read and written in one cycle");
+
+  assert property (p1_valid && !single_error |-> $onehot0(hit_ways))
+  else $error("line found in two ways of one set");
+
+  // A completion of a present line finds it where the MSHR holds it
+  assert property (p1_valid && !single_error && p1_pass == PASS_COMPLETE && !info_miss
+                   |-> hit && hit_way == info_way)
+  else $error("MSHR %0d completed a line that moved", p1_mshr);
+
+  assert property (p1_valid && !single_error && p1_pass == PASS_MERGE |-> hit)
+  else $error("partial write merged into a line that is gone");
+
+endmodule
+
+bind fl2_bank_resolve fl2_bank_resolve_sva u_bank_resolve_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .n_read(n_read),
+    .p2_data_we(p2_data_we),
+    .p1_valid(p1_valid),
+    .p1_pass(p1_op.pass),
+    .p1_mshr(p1_op.mshr),
+    .hit(hit),
+    .single_error(single_error),
+    .hit_ways(hit_ways),
+    .info_miss(p1_info.miss),
+    .info_way(p1_info.way),
+    .hit_way(hit_way)
+);

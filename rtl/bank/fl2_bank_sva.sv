@@ -1,0 +1,142 @@
+// Assertions on the ports of one bank, bound into fl2_bank
+module fl2_bank_sva
+  import fl2_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic init_done,
+
+    // Requests and responses
+    input logic [NUM_CORES-1:0] req_valid,
+    input logic [NUM_CORES-1:0] req_ready,
+    input req_t [NUM_CORES-1:0] req,
+    input logic rsp_valid,
+    input core_idx_t rsp_port,
+    input logic rsp_is_write,
+    input slot_idx_t rsp_slot,
+    input logic self_wake_valid,
+    input logic mshr_wake_valid,
+
+    // Snoops
+    input logic [NUM_CORES-1:0] snp_req_valid,
+    input logic [NUM_CORES-1:0] snp_req_ready,
+    input snp_req_t [NUM_CORES-1:0] snp_req,
+
+    // Memory
+    input logic ar_valid,
+    input logic ar_ready,
+    input mshr_idx_t ar_id,
+    input line_addr_t ar_line,
+    input logic aw_valid,
+    input logic aw_ready,
+    input wb_idx_t aw_id,
+    input line_addr_t aw_line,
+    input logic w_valid,
+    input logic w_ready,
+    input beat_data_t w_data,
+    input logic w_last
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Grants
+  assert property (req_ready != '0 |-> init_done)
+  else $error("bank granted a request before initialisation ended");
+
+  assert property ($onehot0(req_ready))
+  else $error("bank granted two ports in one cycle");
+
+  for (genvar p = 0; p < NUM_CORES; p++) begin : gen_port
+    assert property (req_ready[p] |-> req_valid[p])
+    else $error("bank granted port %0d without a request", p);
+  end
+
+  // Every accepted request gets exactly one response. Reads and writes use separate
+  // slot numbers at the ingress, so a request is known by (port, write, slot).
+  localparam int unsigned SLOTS = 1 << SLOT_W;
+
+  logic [NUM_CORES-1:0][1:0][SLOTS-1:0] outstanding;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NUM_CORES; p++) begin
+        if (req_ready[p]) begin
+          outstanding[p][op_is_write(req[p].op)][req[p].slot] <= 1'b1;
+        end
+      end
+      if (rsp_valid) begin
+        outstanding[rsp_port][rsp_is_write][rsp_slot] <= 1'b0;
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NUM_CORES; p++) begin : gen_once
+    assert property (req_ready[p] |-> !outstanding[p][op_is_write(req[p].op)][req[p].slot])
+    else $error("port %0d slot %0d accepted again before its response", p, req[p].slot);
+  end
+
+  assert property (rsp_valid |-> outstanding[rsp_port][rsp_is_write][rsp_slot])
+  else $error("response to port %0d slot %0d that has no request", rsp_port, rsp_slot);
+
+  assert property (!(self_wake_valid && mshr_wake_valid))
+  else $error("two wake-ups in one cycle");
+
+  // Snoop requests hold until taken
+  for (genvar c = 0; c < NUM_CORES; c++) begin : gen_snoop
+    assert property (snp_req_valid[c] && !snp_req_ready[c] |=> snp_req_valid[c] && $stable(
+        snp_req[c]
+    ))
+    else $error("snoop request to core %0d changed before it was taken", c);
+
+    assert property (snp_req_valid[c] |-> init_done)
+    else $error("snoop before initialisation ended");
+  end
+
+  // Memory channels hold until taken
+  assert property (ar_valid && !ar_ready |=> ar_valid && $stable(ar_id) && $stable(ar_line))
+  else $error("AR changed before it was taken");
+
+  assert property (aw_valid && !aw_ready |=> aw_valid && $stable(aw_id) && $stable(aw_line))
+  else $error("AW changed before it was taken");
+
+  assert property (w_valid && !w_ready |=> w_valid && $stable(w_data) && $stable(w_last))
+  else $error("W changed before it was taken");
+
+  assert property ((ar_valid || aw_valid) |-> init_done)
+  else $error("memory request before initialisation ended");
+
+endmodule
+
+bind fl2_bank fl2_bank_sva u_bank_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .init_done(arr.init_done),
+    .req_valid(req.valid),
+    .req_ready(req.ready),
+    .req(req.req),
+    .rsp_valid(rsp.valid),
+    .rsp_port(rsp.rsp.port),
+    .rsp_is_write(rsp.rsp.is_write),
+    .rsp_slot(rsp.rsp.slot),
+    .self_wake_valid(self_wake_valid),
+    .mshr_wake_valid(mshr_wake_valid),
+    .snp_req_valid(snp.req_valid),
+    .snp_req_ready(snp.req_ready),
+    .snp_req(snp.req),
+    .ar_valid(mem.ar_valid),
+    .ar_ready(mem.ar_ready),
+    .ar_id(mem.ar_id),
+    .ar_line(mem.ar_line),
+    .aw_valid(mem.aw_valid),
+    .aw_ready(mem.aw_ready),
+    .aw_id(mem.aw_id),
+    .aw_line(mem.aw_line),
+    .w_valid(mem.w_valid),
+    .w_ready(mem.w_ready),
+    .w_data(mem.w_data),
+    .w_last(mem.w_last)
+);

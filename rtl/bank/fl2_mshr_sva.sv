@@ -1,0 +1,115 @@
+// Assertions on the MSHRs, bound into fl2_mshr
+module fl2_mshr_sva
+  import fl2_pkg::*;
+  import fl2_bank_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input mshr_state_e state[NUM_MSHRS],
+    input line_addr_t line[NUM_MSHRS],
+    input way_idx_t way[NUM_MSHRS],
+    input logic way_valid[NUM_MSHRS],
+    input logic victim[NUM_MSHRS],
+    input tag_t victim_tag[NUM_MSHRS],
+    input mshr_cmd_e cmd_kind,
+    input mshr_idx_t cmd_idx,
+    input logic cmd_takeover,
+    input logic [MSHR_COUNT_W-1:0] free_count,
+    input logic wake_valid,
+    input core_mask_t wake_ports,
+    input logic r_valid,
+    input logic r_ready,
+    input mshr_idx_t r_id,
+    input logic ar_valid,
+    input logic ar_ready,
+    input mshr_idx_t ar_id
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // One MSHR per line, and no (set, way) held or reserved twice
+  for (genvar a = 0; a < NUM_MSHRS; a++) begin : gen_a
+    for (genvar b = a + 1; b < NUM_MSHRS; b++) begin : gen_b
+      assert property (!(state[a] != M_FREE && state[b] != M_FREE && line[a] == line[b]))
+      else $error("MSHRs %0d and %0d hold one line", a, b);
+
+      assert property (!(state[a] != M_FREE && state[b] != M_FREE && way_valid[a] && way_valid[b]
+                         && line_set(
+          line[a]
+      ) == line_set(
+          line[b]
+      ) && way[a] == way[b]))
+      else $error("MSHRs %0d and %0d hold one (set, way)", a, b);
+    end
+  end
+
+  // A line on its way out is not held by another MSHR
+  for (genvar a = 0; a < NUM_MSHRS; a++) begin : gen_victim
+    for (genvar b = 0; b < NUM_MSHRS; b++) begin : gen_other
+      if (a != b) begin : gen_pair
+        assert property (!(state[a] == M_ACTIVE && victim[a] && state[b] != M_FREE && line_tag(
+            line[b]
+        ) == victim_tag[a] && line_set(
+            line[b]
+        ) == line_set(
+            line[a]
+        )))
+        else $error("MSHR %0d evicts the line MSHR %0d holds", a, b);
+      end
+    end
+  end
+
+  // Commands
+  assert property (cmd_kind == MCMD_ALLOC && !cmd_takeover |-> state[cmd_idx] == M_FREE)
+  else $error("MSHR %0d allocated while in use", cmd_idx);
+
+  assert property (cmd_kind == MCMD_ALLOC && cmd_takeover |-> state[cmd_idx] == M_RESERVED)
+  else $error("MSHR %0d taken over without a reservation", cmd_idx);
+
+  assert property (cmd_kind == MCMD_ALLOC && !cmd_takeover |-> free_count != '0)
+  else $error("MSHR allocated with none free");
+
+  assert property (cmd_kind inside {MCMD_WAIT_LINE, MCMD_WAIT_MERGED, MCMD_WAIT_WAY, MCMD_RELEASE,
+                                   MCMD_WROTE, MCMD_MERGE_START, MCMD_RETIRE, MCMD_CLEAN_WB}
+                   |-> state[cmd_idx] != M_FREE)
+  else $error("command %0d to free MSHR %0d", cmd_kind, cmd_idx);
+
+  assert property (cmd_kind == MCMD_RELEASE |-> state[cmd_idx] == M_RESERVED)
+  else $error("release of MSHR %0d that holds no reservation", cmd_idx);
+
+  assert property (wake_valid |-> wake_ports != '0)
+  else $error("wake-up for no port");
+
+  // Fill beats only for MSHRs waiting for them
+  assert property (r_valid && r_ready |-> state[r_id] == M_ACTIVE)
+  else $error("fill beat for idle MSHR %0d", r_id);
+
+  assert property (ar_valid && ar_ready |-> state[ar_id] == M_ACTIVE)
+  else $error("memory read for idle MSHR %0d", ar_id);
+
+endmodule
+
+bind fl2_mshr fl2_mshr_sva u_mshr_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .state(state),
+    .line(line),
+    .way(way),
+    .way_valid(way_valid),
+    .victim(victim),
+    .victim_tag(victim_tag),
+    .cmd_kind(cmd.cmd),
+    .cmd_idx(cmd.idx),
+    .cmd_takeover(cmd.alloc.takeover),
+    .free_count(free_count),
+    .wake_valid(wake_valid),
+    .wake_ports(wake.ports),
+    .r_valid(r_valid),
+    .r_ready(r_ready),
+    .r_id(r_id),
+    .ar_valid(ar_valid),
+    .ar_ready(ar_ready),
+    .ar_id(ar_id)
+);
