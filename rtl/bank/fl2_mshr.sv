@@ -236,7 +236,7 @@ module fl2_mshr
 
   assign merge_offer = stage_state == ST_MERGED && !stage_busy && !set_blocked[stage_mshr];
   assign loaded_offer = stage_state == ST_LOADED && !pass_busy[stage_mshr]
-      && !set_blocked[stage_mshr];
+      && !set_blocked[stage_mshr] && !superseded[stage_mshr];
 
   always_comb begin
     mshr_idx_t m;
@@ -556,9 +556,10 @@ module fl2_mshr
           end
         end
         MCMD_WROTE: begin
-          superseded[ci] <= 1'b1;
           if (cmd.victim_write) begin
             victim_dirty[ci] <= 1'b1;
+          end else begin
+            superseded[ci] <= 1'b1;
           end
         end
         MCMD_MERGE_START: begin
@@ -640,10 +641,13 @@ module fl2_mshr
           if (stage_rd_beat == beat_idx_t'(BEATS_PER_LINE - 1)) begin
             stage_state <= ST_LOADED;
           end
+          // A write merged into the MSHR makes the buffered snoop data stale
+          if (superseded[stage_mshr]) begin
+            stage_state <= ST_IDLE;
+          end
         end
         ST_LOADED: begin
-          // A write merged into the MSHR makes the buffered snoop data stale
-          if ((cmd.cmd == MCMD_WROTE && ci == stage_mshr)
+          if (superseded[stage_mshr]
               || ((cmd.cmd == MCMD_RETIRE || cmd.cmd == MCMD_CLEAN_WB) && ci == stage_mshr)) begin
             stage_state <= ST_IDLE;
           end

@@ -1,4 +1,4 @@
-// Bank smoke test: a miss, a hit, an upgrade, a write-back and an eviction
+// Bank smoke test: misses, hits, snoops, write-backs, evictions and a failed fill
 module fl2_bank_smoke_tb;
   import fl2_pkg::*;
 
@@ -38,6 +38,7 @@ module fl2_bank_smoke_tb;
 
   // Memory contents start as a pattern of the line address
   line_data_t memory[line_addr_t];
+  logic read_error[line_addr_t];
   int unsigned memory_writes = 0;
 
   function automatic line_data_t pattern(line_addr_t line, int unsigned salt);
@@ -80,14 +81,13 @@ module fl2_bank_smoke_tb;
         end
       end
       if (read_delay > 0) read_delay--;
-      mem.r_valid <= read_ids.size() > 0 && read_delay == 0
-          && !(mem.r_valid && mem.r_ready && read_beat == 0 && read_ids.size() == 0);
+      mem.r_valid <= read_ids.size() > 0 && read_delay == 0;
       if (read_ids.size() > 0) begin
         line_data_t value;
         value = memory_line(read_lines[0]);
         mem.r_id   <= read_ids[0];
         mem.r_data <= value[BEAT_W*read_beat+:BEAT_W];
-        mem.r_resp <= RESP_OKAY;
+        mem.r_resp <= read_error.exists(read_lines[0]) ? RESP_SLVERR : RESP_OKAY;
         mem.r_last <= read_beat == BEATS_PER_LINE - 1;
       end
     end
@@ -134,39 +134,93 @@ module fl2_bank_smoke_tb;
     end
   end
 
-  // Snoop ports: every core answers from state I after two cycles
+  // Snoop ports answer from state I unless a test has queued another answer
+  typedef struct {
+    logic [4:0] resp;
+    logic write_pending;
+    line_data_t data;
+  } snoop_answer_t;
+
   int unsigned snoops_seen[NUM_CORES];
+  snp_req_t last_snoop[NUM_CORES];
   snp_req_t pending_snoop[NUM_CORES][$];
+  snoop_answer_t answers[NUM_CORES][$];
+  line_data_t cd_line[NUM_CORES][$];
+  mshr_idx_t cd_tag[NUM_CORES][$];
+  int unsigned cd_beat[NUM_CORES];
 
   assign snp.req_ready = '1;
-  assign snp.cd_valid = '0;
-  assign snp.cd = '0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       snp.cr_valid <= '0;
-      for (int c = 0; c < NUM_CORES; c++) snoops_seen[c] = 0;
+      snp.cd_valid <= '0;
+      for (int c = 0; c < NUM_CORES; c++) begin
+        snoops_seen[c] = 0;
+        cd_beat[c] = 0;
+      end
     end else begin
       for (int c = 0; c < NUM_CORES; c++) begin
         if (snp.cr_valid[c] && snp.cr_ready[c]) begin
           snp.cr_valid[c] <= 1'b0;
-          void'(pending_snoop[c].pop_front());
+        end
+        if (snp.cd_valid[c] && snp.cd_ready[c]) begin
+          cd_beat[c]++;
+          if (cd_beat[c] == BEATS_PER_LINE) begin
+            cd_beat[c] = 0;
+            void'(cd_line[c].pop_front());
+            void'(cd_tag[c].pop_front());
+          end
         end
         if (snp.req_valid[c] && snp.req_ready[c]) begin
           pending_snoop[c].push_back(snp.req[c]);
+          last_snoop[c] = snp.req[c];
           snoops_seen[c]++;
         end
-        if (!snp.cr_valid[c] && pending_snoop[c].size() > 0) begin
+        if (!(snp.cr_valid[c] && !snp.cr_ready[c]) && pending_snoop[c].size() > 0) begin
+          snoop_answer_t answer;
+          snp_req_t snoop;
+          snoop  = pending_snoop[c].pop_front();
+          answer = '{resp: '0, write_pending: 1'b0, data: '0};
+          if (answers[c].size() > 0) answer = answers[c].pop_front();
           snp.cr_valid[c] <= 1'b1;
-          snp.cr[c].resp <= '0;
-          snp.cr[c].write_pending <= 1'b0;
-          snp.cr[c].tag <= pending_snoop[c][0].tag;
+          snp.cr[c].resp <= answer.resp;
+          snp.cr[c].write_pending <= answer.write_pending;
+          snp.cr[c].tag <= snoop.tag;
+          if (answer.resp[CR_DATA_TRANSFER]) begin
+            cd_line[c].push_back(answer.data);
+            cd_tag[c].push_back(snoop.tag);
+          end
+        end
+        snp.cd_valid[c] <= cd_line[c].size() > 0;
+        if (cd_line[c].size() > 0) begin
+          snp.cd[c].data <= cd_line[c][0][BEAT_W*cd_beat[c]+:BEAT_W];
+          snp.cd[c].last <= cd_beat[c] == BEATS_PER_LINE - 1;
+          snp.cd[c].tag  <= cd_tag[c][0];
         end
       end
     end
   end
 
-  // Requests
+  // Responses and wake-ups, as the ingress sees them
+  rsp_t responses[NUM_CORES][$];
+  longint unsigned response_cycles[NUM_CORES][$];
+  logic woken[NUM_CORES][NUM_MSHRS];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (rsp.valid) begin
+        responses[rsp.rsp.port].push_back(rsp.rsp);
+        response_cycles[rsp.rsp.port].push_back(cycle);
+      end
+      if (rsp.wake_valid) begin
+        for (int c = 0; c < NUM_CORES; c++) begin
+          if (rsp.wake.ports[c]) woken[c][rsp.wake.mshr] = 1'b1;
+        end
+      end
+    end
+  end
+
   function automatic logic [ADDR_W-1:0] line_address(int unsigned tag, int unsigned set);
     logic [ADDR_W-1:0] addr;
     addr = '0;
@@ -175,41 +229,88 @@ module fl2_bank_smoke_tb;
     return addr;
   endfunction
 
-  task automatic send(int unsigned port, op_e op, logic [ADDR_W-1:0] addr, line_data_t data,
-                      output rsp_t answer, output int unsigned latency);
+  // One request, re-sent after every NACK once its wake-up has come
+  task automatic request(int unsigned port, op_e op, logic [ADDR_W-1:0] addr, line_data_t data,
+                         line_strb_t strb, output rsp_t answer, output int unsigned latency);
     longint unsigned start;
-    req.valid <= '0;
-    req.req[port].bank <= '0;
-    req.req[port].op <= op;
-    req.req[port].addr <= addr;
-    req.req[port].slot <= slot_idx_t'(port);
-    req.req[port].replay <= 1'b0;
-    req.req[port].strb <= op_is_write(op) ? '1 : '0;
-    req.req[port].data <= data;
-    req.valid[port] <= 1'b1;
-    do @(posedge clk); while (!req.ready[port]);
-    start = cycle;
-    req.valid[port] <= 1'b0;
+    logic replay;
+    replay = 1'b0;
     forever begin
-      @(posedge clk);
-      if (rsp.valid && rsp.rsp.port == core_idx_t'(port)) begin
-        answer  = rsp.rsp;
-        latency = int'(cycle - start);
-        break;
+      for (int m = 0; m < NUM_MSHRS; m++) woken[port][m] = 1'b0;
+      req.req[port].bank <= '0;
+      req.req[port].op <= op;
+      req.req[port].addr <= addr;
+      req.req[port].slot <= slot_idx_t'(port);
+      req.req[port].replay <= replay;
+      req.req[port].strb <= strb;
+      req.req[port].data <= data;
+      req.valid[port] <= 1'b1;
+      do @(posedge clk); while (!req.ready[port]);
+      start = cycle;
+      req.valid[port] <= 1'b0;
+      while (responses[port].size() == 0) begin
+        @(posedge clk);
+        if (cycle - start > 3000) begin
+          fail($sformatf("no response to op %0d at %h", op, addr));
+          answer  = '0;
+          latency = 0;
+          return;
+        end
       end
-      if (cycle - start > 2000) begin
-        fail($sformatf("no response to op %0d at %h", op, addr));
-        answer  = '0;
-        latency = 0;
-        break;
+      answer  = responses[port].pop_front();
+      latency = int'(response_cycles[port].pop_front() - start);
+      if (answer.kind != RSP_NACK) return;
+      while (!woken[port][answer.mshr]) begin
+        @(posedge clk);
+        if (cycle - start > 3000) begin
+          fail($sformatf("no wake-up after NACK of op %0d at %h", op, addr));
+          return;
+        end
       end
+      replay = 1'b1;
     end
   endtask
+
+  task automatic read(int unsigned port, op_e op, logic [ADDR_W-1:0] addr, output rsp_t answer);
+    int unsigned latency;
+    request(port, op, addr, '0, '0, answer, latency);
+  endtask
+
+  task automatic write(int unsigned port, op_e op, logic [ADDR_W-1:0] addr, line_data_t data,
+                       line_strb_t strb);
+    rsp_t answer;
+    int unsigned latency;
+    request(port, op, addr, data, strb, answer, latency);
+    if (answer.kind != RSP_DONE || !answer.is_write || answer.error) begin
+      fail($sformatf("write op %0d at %h: bad response", op, addr));
+    end
+  endtask
+
+  task automatic expect_data(rsp_t answer, line_data_t data, logic shared, string what);
+    if (answer.kind != RSP_DATA || answer.error) fail({what, ": not a good data response"});
+    else if (answer.data != data) fail({what, ": wrong data"});
+    else if (answer.shared != shared) fail({what, ": wrong IsShared"});
+  endtask
+
+  function automatic line_data_t merge(line_data_t base, line_data_t data, line_strb_t strb);
+    line_data_t merged;
+    for (int b = 0; b < LINE_BYTES; b++) merged[8*b+:8] = strb[b] ? data[8*b+:8] : base[8*b+:8];
+    return merged;
+  endfunction
+
+  localparam int unsigned PEER = NUM_CORES - 1;
 
   rsp_t answer;
   int unsigned latency;
   line_data_t written;
+  line_data_t dirty_data;
+  line_data_t merged;
+  line_strb_t strb;
   logic [ADDR_W-1:0] line_a;
+  logic [ADDR_W-1:0] line_b;
+  logic [ADDR_W-1:0] line_c;
+  logic [ADDR_W-1:0] line_d;
+  logic [ADDR_W-1:0] line_e;
 
   initial begin
     rst_n = 1'b0;
@@ -221,54 +322,92 @@ module fl2_bank_smoke_tb;
     wait (cfg.init_done);
     @(posedge clk);
 
-    line_a = line_address(5, 3);
+    line_a = line_address(5, 3 % SETS_PER_BANK);
+    line_b = line_address(6, 1);
+    line_c = line_address(7, 2 % SETS_PER_BANK);
+    line_d = line_address(8, 0);
+    line_e = line_address(9, 1);
 
-    // Read miss
-    send(0, OP_READ_SHARED, line_a, '0, answer, latency);
-    if (answer.kind != RSP_DATA || answer.error) fail("read miss: not a data response");
-    if (answer.data != memory_line(addr_line(line_a))) fail("read miss: wrong data");
-    if (!answer.shared) fail("read miss: ReadShared not answered shared");
-    $display("read miss answered after %0d cycles", latency);
-
-    // Read hit
-    send(0, OP_READ_SHARED, line_a, '0, answer, latency);
-    if (answer.kind != RSP_DATA || answer.data != memory_line(addr_line(line_a))) begin
-      fail("read hit: wrong data");
-    end
-    // The response leaves P3, three cycles after the grant in P0
+    // Read miss, then a hit three cycles after the grant
+    read(0, OP_READ_SHARED, line_a, answer);
+    expect_data(answer, memory_line(addr_line(line_a)), 1'b1, "read miss");
+    request(0, OP_READ_SHARED, line_a, '0, '0, answer, latency);
+    expect_data(answer, memory_line(addr_line(line_a)), 1'b1, "read hit");
     if (latency != 3) fail($sformatf("read hit: %0d cycles from grant, expected 3", latency));
 
-    // Upgrade by another core snoops the first one
-    send(1, OP_READ_UNIQUE, line_a, '0, answer, latency);
-    if (answer.kind != RSP_DATA || answer.shared) fail("read unique: wrong response");
-    if (answer.data != memory_line(addr_line(line_a))) fail("read unique: wrong data");
-    if (snoops_seen[0] != 1) fail("read unique: core 0 not snooped");
-
-    // Owner writes the line back
+    // Upgrade snoops the first reader, then the new owner writes the line back
+    read(1, OP_READ_UNIQUE, line_a, answer);
+    expect_data(answer, memory_line(addr_line(line_a)), 1'b0, "read unique");
+    if (snoops_seen[0] != 1 || last_snoop[0].snoop != ACSNOOP_CLEAN_INVALID) begin
+      fail("read unique: core 0 not invalidated");
+    end
     written = pattern(addr_line(line_a), 7);
-    send(1, OP_WRITE_BACK, line_a, written, answer, latency);
-    if (answer.kind != RSP_DONE || !answer.is_write || answer.error)
-      fail("write-back: bad response");
-
-    send(2 % NUM_CORES, OP_READ_SHARED, line_a, '0, answer, latency);
-    if (answer.data != written) fail("read after write-back: wrong data");
+    write(1, OP_WRITE_BACK, line_a, written, '1);
+    read(PEER, OP_READ_SHARED, line_a, answer);
+    expect_data(answer, written, 1'b1, "read after write-back");
 
     // Fill the set until the dirty line is evicted and written to memory
     for (int unsigned t = 0; t < NUM_WAYS + 1; t++) begin
-      send(0, OP_READ_SHARED, line_address(100 + t, 3), '0, answer, latency);
-      if (answer.data != memory_line(addr_line(line_address(100 + t, 3)))) begin
-        fail($sformatf("streaming read %0d: wrong data", t));
-      end
+      read(0, OP_READ_SHARED, line_address(100 + t, 3 % SETS_PER_BANK), answer);
+      expect_data(answer, memory_line(addr_line(line_address(100 + t, 3 % SETS_PER_BANK))), 1'b1,
+                  "streaming read");
     end
     repeat (50) @(posedge clk);
     if (!memory.exists(addr_line(line_a)) || memory[addr_line(line_a)] != written) begin
       fail("eviction: dirty line not written to memory");
     end
+    read(1, OP_READ_SHARED, line_a, answer);
+    expect_data(answer, written, 1'b1, "refetch after eviction");
 
-    // Refetch the evicted line from memory
-    send(1, OP_READ_SHARED, line_a, '0, answer, latency);
-    if (answer.data != written) fail("refetch: wrong data");
+    // Owner passes dirty data to a reader, and the L2 keeps it
+    read(1, OP_READ_UNIQUE, line_b, answer);
+    dirty_data = pattern(addr_line(line_b), 11);
+    answers[1].push_back('{resp: 5'b01101, write_pending: 1'b0, data: dirty_data});
+    read(0, OP_READ_SHARED, line_b, answer);
+    expect_data(answer, dirty_data, 1'b1, "read of a dirty line");
+    if (last_snoop[1].snoop != ACSNOOP_READ_SHARED) fail("dirty read: owner not snooped");
+    read(PEER, OP_READ_SHARED, line_b, answer);
+    expect_data(answer, dirty_data, 1'b1, "second read of a dirty line");
 
+    // A snoop meets the owner's WriteBack, and the upgrade waits for the write
+    read(1, OP_READ_UNIQUE, line_c, answer);
+    written = pattern(addr_line(line_c), 13);
+    answers[1].push_back('{resp: 5'b01000, write_pending: 1'b1, data: '0});
+    fork
+      read(0, OP_READ_UNIQUE, line_c, answer);
+      begin
+        wait (snoops_seen[1] > 0 && last_snoop[1].line == addr_line(line_c));
+        repeat (5) @(posedge clk);
+        write(1, OP_WRITE_BACK, line_c, written, '1);
+      end
+    join
+    expect_data(answer, written, 1'b0, "upgrade across a WriteBack");
+
+    // CleanInvalid of a dirty line waits for memory
+    read(PEER, OP_CLEAN_INVALID, line_c, answer);
+    if (answer.kind != RSP_DONE || answer.error) fail("clean invalid: bad response");
+    if (!memory.exists(addr_line(line_c)) || memory[addr_line(line_c)] != written) begin
+      fail("clean invalid: memory not up to date");
+    end
+
+    // Partial WriteNoSnoop merges into the line
+    strb = '0;
+    for (int b = 3; b < 21; b++) strb[b] = 1'b1;
+    written = pattern(addr_line(line_d), 17);
+    merged  = merge(memory_line(addr_line(line_d)), written, strb);
+    write(PEER, OP_WRITE_NOSNOOP, line_d, written, strb);
+    read(PEER, OP_READ_NOSNOOP, line_d, answer);
+    expect_data(answer, merged, 1'b0, "read after partial write");
+
+    // A failed fill answers SLVERR and allocates nothing
+    read_error[addr_line(line_e)] = 1'b1;
+    read(0, OP_READ_SHARED, line_e, answer);
+    if (answer.kind != RSP_DATA || !answer.error) fail("failed fill: no SLVERR");
+    read_error.delete(addr_line(line_e));
+    read(0, OP_READ_SHARED, line_e, answer);
+    expect_data(answer, memory_line(addr_line(line_e)), 1'b1, "read after failed fill");
+
+    repeat (20) @(posedge clk);
     if (errors == 0) begin
       $display("bank smoke test passed (%0d memory writes)", memory_writes);
       $finish;
@@ -278,7 +417,7 @@ module fl2_bank_smoke_tb;
   end
 
   initial begin
-    #200000;
+    #400000;
     $fatal(1, "bank smoke test FAILED: time-out");
   end
 
