@@ -94,6 +94,7 @@ module fl2_bank
   logic grant_pass;
   line_addr_t query_line;
   cam_t query_cam;
+  logic p0_partial;
   logic p1_valid;
   pipe_op_t p1_op;
   line_data_t p1_data;
@@ -159,6 +160,7 @@ module fl2_bank
       .query_cam(query_cam),
       .tag_rd_en(arr.tag_rd_en),
       .tag_rd_set(arr.tag_rd_set),
+      .p0_partial(p0_partial),
       .p1_valid(p1_valid),
       .p1_op(p1_op),
       .p1_data(p1_data),
@@ -346,6 +348,7 @@ module fl2_bank
       .rst_n(rst_n),
       .query_line(query_line),
       .query_cam(query_cam),
+      .p0_partial(p0_partial),
       .p1_valid(p1_valid),
       .p1_set(line_set(p1_op.line)),
       .p1_partial(p1_op.partial),

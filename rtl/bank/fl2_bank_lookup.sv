@@ -22,6 +22,7 @@ module fl2_bank_lookup
     output set_idx_t tag_rd_set,
 
     // P1
+    output logic p0_partial,
     output logic p1_valid,
     output pipe_op_t p1_op,
     output line_data_t p1_data,
@@ -76,6 +77,7 @@ module fl2_bank_lookup
 
   assign p0_valid   = (grant_pass && pass_req.valid) || (grant_port != '0);
 
+  assign p0_partial = p0_valid && p0_op.partial;
   assign query_line = p0_op.line;
   assign tag_rd_en  = p0_valid;
   assign tag_rd_set = line_set(p0_op.line);

@@ -123,7 +123,7 @@ module fl2_bank_resolve
   always_comb begin
     hit_way = '0;
     for (int unsigned w = 0; w < NUM_WAYS; w++) begin
-      valid_ways[w] = row_fixed[w].valid && usable[w];
+      valid_ways[w] = row_raw[w].valid && usable[w];
       hit_ways[w]   = row_raw[w].valid && row_raw[w].tag == tag && usable[w];
     end
     for (int w = int'(NUM_WAYS) - 1; w >= 0; w--) begin
@@ -155,7 +155,7 @@ module fl2_bank_resolve
     end
   end
 
-  assign victim_entry = row_fixed[victim_way];
+  assign victim_entry = row_raw[victim_way];
   assign p1_victim_choice = p1_valid && p1_op.pass == PASS_PORT;
 
   // Directory
@@ -174,7 +174,9 @@ module fl2_bank_resolve
 
   assign internal = p1_op.pass != PASS_PORT;
   assign line_way = (p1_op.pass == PASS_COMPLETE) ? p1_info.way : hit_way;
-  assign entry = row_fixed[line_way];
+  // Without a single-bit error the raw row is the corrected row, so decisions use the
+  // raw bits and keep the corrector off the P1 path
+  assign entry = row_raw[line_way];
 
   fl2_dir u_dir (
       .op(p1_op.op),

@@ -19,6 +19,7 @@ module fl2_mshr
     output cam_t query_cam,
 
     // Internal passes
+    input logic p0_partial,
     input logic p1_valid,
     input set_idx_t p1_set,
     input logic p1_partial,
@@ -307,7 +308,8 @@ module fl2_mshr
 
   logic load_start;
 
-  assign load_start = staging_idle && load_any;
+  // A partial write granted in this cycle goes ahead of a staging load
+  assign load_start = staging_idle && !p0_partial && load_any;
   assign lb_rd_en   = stage_state == ST_LOADING;
   assign lb_rd_addr = {stage_mshr, stage_rd_beat};
 
