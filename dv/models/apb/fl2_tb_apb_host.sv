@@ -39,6 +39,12 @@ module fl2_tb_apb_host
   int unsigned idle_max = 3;
   int unsigned wait_limit = 64;
 
+  // A write held on the bus through reset, to show that the slave takes nothing in reset
+  bit reset_probe = 1'b0;
+  apb_addr_t reset_probe_addr = '0;
+  apb_data_t reset_probe_data = '0;
+  int unsigned reset_accepts = 0;
+
   // Status
   int unsigned errors = 0;
   longint unsigned transfer_count = 0;
@@ -93,6 +99,7 @@ module fl2_tb_apb_host
   // Sampling at the rising edge, where the slave sees the phases
   always @(posedge clk) begin
     if (!rst_n) begin
+      if (apb_psel && apb_penable && apb_pready) reset_accepts++;
       access_done = 1'b0;
       wait_cycles = 0;
     end else if (apb_psel && apb_penable) begin
@@ -133,13 +140,24 @@ module fl2_tb_apb_host
   always @(negedge clk) begin
     if (!rst_n) begin
       if (phase != BUS_IDLE) finish_current('0, 1'b0);
-      apb_psel = 1'b0;
-      apb_penable = 1'b0;
+      if (reset_probe) begin
+        apb_penable = apb_psel;
+        apb_psel = 1'b1;
+        apb_pwrite = 1'b1;
+        apb_paddr = reset_probe_addr;
+        apb_pwdata = reset_probe_data;
+        apb_pstrb = '1;
+      end else begin
+        apb_psel = 1'b0;
+        apb_penable = 1'b0;
+      end
       phase = BUS_IDLE;
       idle_left = 0;
     end else begin
       case (phase)
         BUS_IDLE: begin
+          apb_psel = 1'b0;
+          apb_penable = 1'b0;
           if (idle_left > 0) begin
             idle_left--;
           end else if (requests.size() > 0) begin

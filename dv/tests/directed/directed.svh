@@ -1,0 +1,224 @@
+// Directed and performance tests, included in fl2_tb
+
+  // Register offsets
+  localparam logic [APB_ADDR_W-1:0] OFFSET_ID = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] OFFSET_BUILD = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] OFFSET_STATUS = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] OFFSET_MASK_SHADOW = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] OFFSET_MASK_ACTIVE = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] OFFSET_COMMIT = 12'h030;
+  localparam logic [APB_ADDR_W-1:0] OFFSET_COMMIT_STATUS = 12'h034;
+
+  localparam logic [31:0] ID_VALUE = 32'h464C_3201;
+  localparam int unsigned INIT_LIMIT = SETS_PER_BANK + 4;
+  localparam int unsigned HIT_LATENCY_LIMIT = 6;
+  localparam int unsigned HIT_LATENCY_DESIGN = 5;
+  localparam int unsigned HIT_BANDWIDTH_PERCENT = 85;
+
+  // Scenario counters, so a race test fails when its race never happened
+  int unsigned scenario_hits[string];
+
+  function automatic void scenario_hit(string scenario);
+    if (!scenario_hits.exists(scenario)) scenario_hits[scenario] = 0;
+    scenario_hits[scenario]++;
+  endfunction
+
+  function automatic int unsigned scenario_count(string scenario);
+    return scenario_hits.exists(scenario) ? scenario_hits[scenario] : 0;
+  endfunction
+
+  function automatic void scenario_require(string scenario, int unsigned minimum);
+    int unsigned count;
+    count = scenario_count(scenario);
+    $display("scenario '%s' reached %0d times", scenario, count);
+    if (count < minimum) begin
+      tb_error($sformatf("scenario '%s' reached %0d times, at least %0d needed", scenario,
+                         count, minimum));
+    end
+  endfunction
+
+  // Requests with a bound on their completion. A hang ends the test at once.
+  task automatic directed_wait(fl2_tb_req req, int unsigned limit, string what);
+    longint unsigned start;
+    start = tb_cycle;
+    while (!req.done) begin
+      if (tb_cycle - start > limit) begin
+        tb_error($sformatf("%s: not done after %0d cycles", what, limit));
+        dump_outstanding();
+        finish_test("request did not complete");
+      end
+      @(posedge clk);
+    end
+    if (req.aborted) tb_error($sformatf("%s: aborted", what));
+  endtask
+
+  task automatic directed_wait_all(ref fl2_tb_req reqs[$], input int unsigned limit,
+                                   input string what);
+    foreach (reqs[i]) directed_wait(reqs[i], limit, $sformatf("%s, request %0d", what, i));
+  endtask
+
+  task automatic directed_load(input int core, input addr_t addr);
+    fl2_tb_req req;
+    req = l1_request(core, REQ_LOAD, addr);
+    directed_wait(req, 10000, $sformatf("core %0d load of %08h", core, addr));
+  endtask
+
+  // Transaction of a request that the block has taken and not yet answered
+  function automatic bit txn_in_flight(int core, line_addr_t line, txn_kind_e kind);
+    fl2_tb_txn txn;
+    if (!l1[core].busy.exists(line)) return 1'b0;
+    txn = l1[core].busy[line];
+    return txn.kind == kind && txn.presented && !txn.done;
+  endfunction
+
+  function automatic bit snoop_waiting(int core, line_addr_t line, logic [3:0] kind);
+    foreach (l1[core].snoops[i]) begin
+      if (l1[core].snoops[i].line == line && l1[core].snoops[i].kind == kind) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Registers
+  task automatic reg_read(input logic [APB_ADDR_W-1:0] offset, output logic [31:0] value);
+    logic slverr;
+    u_apb.read(offset, value, slverr);
+    if (slverr) tb_error($sformatf("APB read of offset %03h answered PSLVERR", offset));
+  endtask
+
+  task automatic reg_expect(input logic [APB_ADDR_W-1:0] offset, input logic [31:0] expected,
+                            input logic [31:0] mask, input string what);
+    logic [31:0] value;
+    reg_read(offset, value);
+    if ((value & mask) != (expected & mask)) begin
+      tb_error($sformatf("%s: offset %03h reads %08h, expected %08h under mask %08h", what,
+                         offset, value, expected, mask));
+    end
+  endtask
+
+  function automatic way_mask_t way_bit(int unsigned way);
+    return way_mask_t'(1) << way;
+  endfunction
+
+  // Shadow masks for every core, commit, wait for done and check the active masks
+  task automatic commit_masks(input way_mask_t masks[NUM_CORES]);
+    logic [31:0] status;
+    longint unsigned start;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      u_apb.write(OFFSET_MASK_SHADOW + 12'(4 * c), 32'(masks[c]));
+    end
+    u_apb.write(OFFSET_COMMIT, 32'h1);
+    start = tb_cycle;
+    do begin
+      reg_read(OFFSET_COMMIT_STATUS, status);
+      if (tb_cycle - start > 2000) begin
+        tb_error($sformatf("commit not done after 2000 cycles, COMMIT_STATUS %08h", status));
+        break;
+      end
+    end while (status[2:1] == 2'b00);
+    if (status[2]) tb_error("mask commit rejected");
+    u_apb.write(OFFSET_COMMIT_STATUS, 32'h6);
+    for (int c = 0; c < NUM_CORES; c++) begin
+      reg_expect(OFFSET_MASK_ACTIVE + 12'(4 * c), 32'(masks[c]), '1,
+                 $sformatf("MASK_ACTIVE[%0d] after commit", c));
+    end
+  endtask
+
+  task automatic commit_all_ways();
+    way_mask_t masks[NUM_CORES];
+    foreach (masks[c]) masks[c] = '1;
+    commit_masks(masks);
+  endtask
+
+  // Line address helpers: a line in a given bank and set, numbered by tag
+  function automatic addr_t set_line(int unsigned bank, int unsigned set, int unsigned tag);
+    return make_addr(bank % NUM_BANKS, set % SETS_PER_BANK, tag);
+  endfunction
+
+  // Port monitor for the performance tests. Latency is counted in rising edges from the
+  // AR handshake to the first R handshake of the same read.
+  bit monitor_latency = 1'b0;
+  bit monitor_beats = 1'b0;
+  longint unsigned monitor_cycle = 0;
+  longint unsigned monitor_window_cycles = 0;
+  longint unsigned monitor_window_beats = 0;
+  longint unsigned monitor_ar_cycle[NUM_CORES][16][$];
+  addr_t monitor_ar_addr[NUM_CORES][16][$];
+  bit monitor_in_burst[NUM_CORES];
+  int unsigned latency_values[$];
+  addr_t latency_addrs[$];
+  int latency_cores[$];
+
+  always @(posedge clk) begin
+    monitor_cycle++;
+    if (!rst_n) begin
+      for (int c = 0; c < NUM_CORES; c++) begin
+        for (int i = 0; i < 16; i++) begin
+          monitor_ar_cycle[c][i].delete();
+          monitor_ar_addr[c][i].delete();
+        end
+        monitor_in_burst[c] = 1'b0;
+      end
+    end else begin
+      if (monitor_beats) monitor_window_cycles++;
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (ace_arvalid[c] && ace_arready[c]) begin
+          monitor_ar_cycle[c][ace_arid[c]].push_back(monitor_cycle);
+          monitor_ar_addr[c][ace_arid[c]].push_back(ace_araddr[c]);
+        end
+        if (ace_rvalid[c] && ace_rready[c]) begin
+          if (monitor_beats) monitor_window_beats++;
+          if (!monitor_in_burst[c] && monitor_ar_cycle[c][ace_rid[c]].size() > 0) begin
+            if (monitor_latency) begin
+              latency_values.push_back(
+                  int'(monitor_cycle - monitor_ar_cycle[c][ace_rid[c]][0]));
+              latency_addrs.push_back(monitor_ar_addr[c][ace_rid[c]][0]);
+              latency_cores.push_back(c);
+            end
+            void'(monitor_ar_cycle[c][ace_rid[c]].pop_front());
+            void'(monitor_ar_addr[c][ace_rid[c]].pop_front());
+          end
+          monitor_in_burst[c] = !ace_rlast[c];
+        end
+      end
+    end
+  end
+
+  `include "test_reset_mid_traffic.svh"
+  `include "test_first_cycle_access.svh"
+  `include "test_stream_miss.svh"
+  `include "test_snoop_vs_writeback.svh"
+  `include "test_same_id_one_way.svh"
+  `include "test_dirty_victim_both.svh"
+  `include "test_makeunique_after_evict.svh"
+  `include "test_merged_readshared.svh"
+  `include "test_victim_reserved_way.svh"
+  `include "test_backinval_vs_cleanunique.svh"
+  `include "test_writeclean_merge.svh"
+  `include "test_makeunique_discard.svh"
+  `include "test_clean_owner_snoop.svh"
+  `include "test_nosnoop_fill_writeback.svh"
+  `include "test_hit_latency.svh"
+  `include "test_hit_bandwidth.svh"
+
+  task automatic run_directed(input string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "test_reset_mid_traffic": test_reset_mid_traffic();
+      "test_first_cycle_access": test_first_cycle_access();
+      "test_stream_miss": test_stream_miss();
+      "test_snoop_vs_writeback": test_snoop_vs_writeback();
+      "test_same_id_one_way": test_same_id_one_way();
+      "test_dirty_victim_both": test_dirty_victim_both();
+      "test_makeunique_after_evict": test_makeunique_after_evict();
+      "test_merged_readshared": test_merged_readshared();
+      "test_victim_reserved_way": test_victim_reserved_way();
+      "test_backinval_vs_cleanunique": test_backinval_vs_cleanunique();
+      "test_writeclean_merge": test_writeclean_merge();
+      "test_makeunique_discard": test_makeunique_discard();
+      "test_clean_owner_snoop": test_clean_owner_snoop();
+      "test_nosnoop_fill_writeback": test_nosnoop_fill_writeback();
+      "test_hit_latency": test_hit_latency();
+      "test_hit_bandwidth": test_hit_bandwidth();
+      default: found = 1'b0;
+    endcase
+  endtask
