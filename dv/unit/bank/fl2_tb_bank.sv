@@ -1,0 +1,853 @@
+// Bank unit testbench: one fl2_bank with its ports, L1s and memory played around it
+module fl2_tb_bank;
+  import fl2_pkg::*;
+  import fl2_tb_bank_pkg::*;
+  import fl2_tb_bank_model_pkg::*;
+
+  // A bank other than 0 where there is one, so the bank bits of every address matter
+  localparam int unsigned BANK_ID = (NUM_BANKS > 1) ? 1 : 0;
+
+  logic clk;
+  logic rst_n;
+
+  fl2_bank_req_if bank_req ();
+  fl2_rsp_if bank_rsp ();
+  fl2_snp_if #(.PEERS(NUM_CORES)) bank_snp ();
+  fl2_mem_if bank_mem ();
+  fl2_cfg_if bank_cfg ();
+
+  fl2_bank #(
+      .BANK_ID(BANK_ID)
+  ) u_bank (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (bank_req),
+      .rsp  (bank_rsp),
+      .snp  (bank_snp),
+      .mem  (bank_mem),
+      .cfg  (bank_cfg)
+  );
+
+  fl2_tb_bank_env u_env (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(bank_req),
+      .rsp(bank_rsp),
+      .snp(bank_snp),
+      .mem_monitor(bank_mem),
+      .cfg(bank_cfg)
+  );
+
+  fl2_tb_bank_mem u_mem (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .mem  (bank_mem)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  bank_model model;
+  string test_name;
+  longint unsigned seed;
+  longint unsigned cycle_limit;
+
+  // ---------------------------------------------------------------------------------
+  // Helpers
+
+  task automatic cycles(int unsigned count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  function automatic int other(int unsigned core, int unsigned step = 1);
+    return int'((core + step) % NUM_CORES);
+  endfunction
+
+  function automatic line_addr_t line_at(int unsigned tag, int unsigned set);
+    return model.make_line(tag, set % SETS_PER_BANK);
+  endfunction
+
+  function automatic void expect_true(bit condition, string message);
+    if (!condition) tb_error($sformatf("%s: %s", test_name, message));
+  endfunction
+
+  task automatic wait_done(int id, int unsigned limit = 5000);
+    int unsigned waited;
+    waited = 0;
+    if (id < 0) begin
+      tb_error($sformatf("%s: request was not created", test_name));
+      return;
+    end
+    while (model.requests[id].phase != REQ_DONE && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (model.requests[id].phase != REQ_DONE) begin
+      tb_error($sformatf(
+               "%s: %s not done after %0d cycles", test_name, model.request_text(id), limit));
+    end
+  endtask
+
+  task automatic wait_granted(int id, int unsigned limit = 1000);
+    int unsigned waited;
+    waited = 0;
+    while (model.requests[id].attempts == 0 && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (model.requests[id].attempts == 0) begin
+      tb_error($sformatf("%s: %s never granted", test_name, model.request_text(id)));
+    end
+  endtask
+
+  task automatic run(int unsigned core, op_e op, line_addr_t line, output int id);
+    id = model.issue(core, op, line);
+    wait_done(id);
+  endtask
+
+  task automatic run_store(int unsigned core, line_addr_t line);
+    model.store_random(core, line);
+  endtask
+
+  task automatic run_write_back(int unsigned core, line_addr_t line, op_e op, output int id);
+    id = model.issue_write_back(core, line, op, 0);
+    wait_done(id);
+  endtask
+
+  task automatic drain(int unsigned limit = 20000);
+    int unsigned waited;
+    int unsigned calm;
+    waited = 0;
+    calm   = 0;
+    while (calm < 20 && waited < limit) begin
+      @(posedge clk);
+      waited++;
+      calm = model.quiet() ? calm + 1 : 0;
+    end
+    if (calm < 20) begin
+      tb_error($sformatf(
+               "%s: traffic did not drain within %0d cycles (%0d requests open)",
+               test_name,
+               limit,
+               model.outstanding.size()
+               ));
+    end
+  endtask
+
+  task automatic commit(way_mask_t [NUM_CORES-1:0] masks, int unsigned limit = 2000);
+    int unsigned waited;
+    while (!model.commit_masks(masks)) @(posedge clk);
+    waited = 0;
+    while (model.commit_pending && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (model.commit_pending)
+      tb_error($sformatf("%s: commit not done in %0d cycles", test_name, limit));
+  endtask
+
+  function automatic way_mask_t [NUM_CORES-1:0] all_ways();
+    way_mask_t [NUM_CORES-1:0] masks;
+    for (int unsigned core = 0; core < NUM_CORES; core++) masks[core] = '1;
+    return masks;
+  endfunction
+
+  function automatic way_mask_t one_way(int unsigned way);
+    way_mask_t mask;
+    mask = '0;
+    mask[way%NUM_WAYS] = 1'b1;
+    return mask;
+  endfunction
+
+  function automatic int snoops_to(int unsigned core, line_addr_t line, logic [3:0] kind);
+    int count;
+    count = 0;
+    foreach (model.snoop_log[index]) begin
+      if (model.snoop_log[index].core == core && model.snoop_log[index].line == line &&
+          model.snoop_log[index].snoop == kind) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic int last_snoop(int unsigned core, line_addr_t line);
+    for (int index = model.snoop_log.size() - 1; index >= 0; index--) begin
+      if (model.snoop_log[index].core == core && model.snoop_log[index].line == line) begin
+        return index;
+      end
+    end
+    return -1;
+  endfunction
+
+  task automatic wait_snoop(int unsigned core, line_addr_t line, int unsigned limit = 2000);
+    int unsigned waited;
+    waited = 0;
+    while (last_snoop(
+        core, line
+    ) < 0 && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (last_snoop(core, line) < 0) begin
+      tb_error($sformatf("%s: no snoop to core %0d for line %h", test_name, core, line));
+    end
+  endtask
+
+  function automatic int unsigned count_of(int unsigned counts[line_addr_t], line_addr_t line);
+    return counts.exists(line) ? counts[line] : 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------------
+  // Directed tests
+
+  task automatic test_read_miss_hit();
+    line_addr_t line;
+    int first;
+    int second;
+    int third;
+    model.present_pct = 100;
+    line = line_at(12'h101, 3);
+
+    run(0, OP_READ_SHARED, line, first);
+    expect_true(count_of(model.ar_count, line) == 1, "miss must read memory once");
+    cycles(10);
+
+    // Unloaded hit from another core, granted at once
+    second = model.issue(other(0), OP_READ_SHARED, line);
+    wait_done(second);
+    expect_true(count_of(model.ar_count, line) == 1, "hit must not read memory");
+    expect_true(model.requests[second].granted == model.requests[second].presented + 1, $sformatf(
+                "idle bank took %0d cycles to grant",
+                model.requests[second].granted - model.requests[second].presented
+                ));
+    expect_true(model.requests[second].answered - model.requests[second].granted == 3, $sformatf(
+                "hit answered %0d cycles after grant, expected 3",
+                model.requests[second].answered - model.requests[second].granted
+                ));
+    $display("MEASURE hit_latency grant_to_rsp=%0d present_to_grant=%0d",
+             model.requests[second].answered - model.requests[second].granted,
+             model.requests[second].granted - model.requests[second].presented - 1);
+
+    // ReadUnique hit invalidates both sharers
+    cycles(5);
+    run(other(0, 2), OP_READ_UNIQUE, line, third);
+    expect_true(count_of(model.ar_count, line) == 1, "unique hit must not read memory");
+    for (int unsigned core = 0; core < 2; core++) begin
+      if (core != other(0, 2)) begin
+        expect_true(snoops_to(core, line, ACSNOOP_CLEAN_INVALID) == 1, $sformatf(
+                    "sharer %0d not invalidated", core));
+      end
+    end
+  endtask
+
+  task automatic test_write_hit_miss();
+    line_addr_t first_line;
+    line_addr_t second_line;
+    line_strb_t strb;
+    int id;
+    tag_entry_t entry;
+    line_data_t earlier;
+    int unsigned writer;
+    first_line = line_at(12'h111, 5);
+    second_line = line_at(12'h112, 5);
+
+    // WriteNoSnoop miss with a partial line
+    strb = 64'h0000_FF00_00F0_000F;
+    id = model.issue(0, OP_WRITE_NOSNOOP, first_line, strb, model.rng.line());
+    wait_done(id);
+    run(other(0), OP_READ_SHARED, first_line, id);
+
+    // WriteBack hit from the owner
+    writer = other(0);
+    run(writer, OP_READ_UNIQUE, second_line, id);
+    run_store(writer, second_line);
+    run_write_back(writer, second_line, OP_WRITE_BACK, id);
+    entry = model.tag_entry(second_line);
+    expect_true(entry.valid && entry.dirty, "WriteBack hit must leave the line valid and dirty");
+    expect_true(!entry.holders[writer], "WriteBack must remove the writer from the holders");
+    expect_true(!entry.owner_valid, "WriteBack must clear the owner");
+    expect_true(model.read_data_row(model.line_set(second_line), model.find_way(second_line)
+                ) == model.shadow_value(second_line), "WriteBack data not in the L2");
+
+    // WriteNoSnoop hit, then a read sees the merge
+    strb = 64'hF0F0_0000_0000_FF00;
+    id   = model.issue(0, OP_WRITE_NOSNOOP, second_line, strb, model.rng.line());
+    wait_done(id);
+    run(0, OP_READ_SHARED, second_line, id);
+
+    // WriteBack from a core that holds nothing is dropped
+    earlier = model.read_data_row(model.line_set(second_line), model.find_way(second_line));
+    id = model.issue(other(0), OP_WRITE_BACK, second_line, '1, model.rng.line(), 1'b0, 1'b1);
+    wait_done(id);
+    expect_true(!model.requests[id].error, "dropped WriteBack must still answer OKAY");
+    expect_true(model.read_data_row(model.line_set(second_line), model.find_way(second_line)
+                ) == earlier, "WriteBack from a non-owner changed the L2 copy");
+    run(other(0), OP_READ_SHARED, second_line, id);
+  endtask
+
+  task automatic test_evict_dirty();
+    way_mask_t [NUM_CORES-1:0] masks;
+    tag_entry_t entry;
+    line_addr_t victim;
+    line_addr_t miss;
+    int id;
+    int unsigned way;
+    way = 5;
+    victim = line_at(12'h121, 7);
+    miss = line_at(12'h122, 7);
+    masks = all_ways();
+    masks[0] = one_way(way);
+    commit(masks);
+
+    // L2-dirty victim whose L1 copy is newer still
+    run(0, OP_READ_UNIQUE, victim, id);
+    expect_true(model.find_way(victim) == way, "allocation outside the one allowed way");
+    run_store(0, victim);
+    run_write_back(0, victim, OP_WRITE_CLEAN, id);
+    entry = model.tag_entry(victim);
+    expect_true(entry.dirty, "WriteClean must make the L2 copy dirty");
+    run_store(0, victim);
+
+    run(0, OP_READ_SHARED, miss, id);
+    drain();
+    expect_true(model.find_way(miss) == way, "miss did not replace the only allowed way");
+    expect_true(model.find_way(victim) < 0, "victim still in the L2");
+    expect_true(model.l1_state(0, victim) == L1_I, "victim still in the L1");
+    expect_true(snoops_to(0, victim, ACSNOOP_CLEAN_INVALID) == 1, "victim not back-invalidated");
+    expect_true(count_of(model.aw_count, victim) == 1, $sformatf(
+                "victim written %0d times", count_of(model.aw_count, victim)));
+    expect_true(memory_image.exists(victim) && memory_image[victim] == model.shadow_value(victim),
+                "memory does not hold the newest data of the victim");
+    commit(all_ways());
+  endtask
+
+  task automatic test_merge_read_shared();
+    line_addr_t line;
+    int first;
+    int second;
+    int third;
+    u_mem.latency_min = 60;
+    u_mem.latency_max = 60;
+    line = line_at(12'h131, 9);
+    first = model.issue(0, OP_READ_SHARED, line);
+    wait_granted(first);
+    cycles(5);
+    second = model.issue(other(0), OP_READ_SHARED, line);
+    third  = NUM_CORES > 2 ? model.issue(other(0, 2), OP_READ_NOSNOOP, line) : -1;
+    wait_done(first);
+    wait_done(second);
+    if (third >= 0) wait_done(third);
+    expect_true(count_of(model.ar_count, line) == 1, $sformatf(
+                "merged misses read memory %0d times", count_of(model.ar_count, line)));
+    expect_true(model.requests[second].nacks == 0, "second ReadShared was NACKed, not merged");
+    if (third >= 0) expect_true(model.requests[third].nacks == 0, "ReadNoSnoop was not merged");
+    expect_true(
+        model.requests[first].answered >= model.requests[second].granted ||
+                model.requests[second].answered >= model.requests[first].answered,
+        "merged reads answered out of order");
+  endtask
+
+  task automatic test_nack_wake();
+    line_addr_t line;
+    int first;
+    int waiters[$];
+    int id;
+    u_mem.latency_min = 60;
+    u_mem.latency_max = 60;
+    line = line_at(12'h141, 11);
+    first = model.issue(0, OP_READ_UNIQUE, line);
+    wait_granted(first);
+    cycles(3);
+    for (int unsigned core = 1; core < NUM_CORES; core++) begin
+      waiters.push_back(model.issue(core, OP_READ_UNIQUE, line));
+    end
+    wait_done(first);
+    foreach (waiters[index]) wait_done(waiters[index]);
+    foreach (waiters[index]) begin
+      id = waiters[index];
+      expect_true(model.requests[id].nacks >= 1, $sformatf(
+                  "%s was not NACKed", model.request_text(id)));
+      expect_true(model.requests[id].attempts == model.requests[id].nacks + 1, $sformatf(
+                  "%s: %0d attempts for %0d NACKs",
+                  model.request_text(
+                      id
+                  ),
+                  model.requests[id].attempts,
+                  model.requests[id].nacks
+                  ));
+    end
+    expect_true(model.wake_count >= 1, "no wake seen");
+    expect_true(count_of(model.ar_count, line) == 1, "waiters must hit after the fill");
+  endtask
+
+  task automatic test_victim_reserved();
+    way_mask_t [NUM_CORES-1:0] masks;
+    line_addr_t held;
+    line_addr_t miss;
+    int id;
+    int hit;
+    int missing;
+    int way;
+    held = line_at(12'h151, 13);
+    miss = line_at(12'h152, 13);
+    run(0, OP_READ_UNIQUE, held, id);
+    run_store(0, held);
+    way = model.find_way(held);
+    masks = all_ways();
+    masks[1] = one_way(way);
+    commit(masks);
+
+    // Core 0 answers slowly, so the hit's MSHR holds the way for a while
+    model.snoop_delay_min[0] = 300;
+    model.snoop_delay_max[0] = 300;
+    hit = model.issue(1, OP_READ_SHARED, held);
+    wait_snoop(0, held);
+    missing = model.issue(1, OP_READ_SHARED, miss);
+    cycles(60);
+    expect_true(model.requests[missing].nacks >= 1 || model.requests[missing].phase != REQ_DONE,
+                "miss finished while its only way was held");
+    expect_true(model.requests[hit].phase != REQ_DONE, "hit finished earlier the snoop answer");
+    model.snoop_delay_min[0] = 0;
+    model.snoop_delay_max[0] = 12;
+    wait_done(hit);
+    wait_done(missing);
+    expect_true(model.requests[missing].answered > model.requests[hit].answered,
+                "miss answered earlier the hit that held its way");
+    expect_true(model.find_way(miss) == way, "miss did not land in the only allowed way");
+    expect_true(model.find_way(held) < 0, "held line was not evicted");
+    commit(all_ways());
+  endtask
+
+  task automatic test_snoop_write_back();
+    way_mask_t [NUM_CORES-1:0] masks;
+    line_addr_t first_line;
+    line_addr_t second_line;
+    line_addr_t third_line;
+    line_addr_t fourth_line;
+    int id;
+    int write;
+    int read;
+    int snoop;
+    int way;
+    first_line  = line_at(12'h161, 17);
+    second_line = line_at(12'h162, 17);
+    third_line  = line_at(12'h163, 19);
+    fourth_line = line_at(12'h164, 19);
+
+    // ReadUnique snoop meets a WriteBack still in the port
+    run(0, OP_READ_UNIQUE, first_line, id);
+    run_store(0, first_line);
+    write = model.issue_write_back(0, first_line, OP_WRITE_BACK, 0, 1'b1);
+    read  = model.issue(1, OP_READ_UNIQUE, first_line);
+    wait_snoop(0, first_line);
+    cycles(40);
+    snoop = last_snoop(0, first_line);
+    expect_true(
+        model.snoop_log[snoop].write_pending && model.snoop_log[snoop].resp[CR_IS_SHARED] &&
+                !model.snoop_log[snoop].resp[CR_DATA_TRANSFER],
+        "snoop crossing the WriteBack not answered IsShared without data");
+    expect_true(model.requests[read].phase != REQ_DONE, "ReadUnique did not wait for the write");
+    model.release_request(write);
+    wait_done(write);
+    wait_done(read);
+
+    // ReadShared snoop meets a WriteClean
+    run(0, OP_READ_UNIQUE, second_line, id);
+    run_store(0, second_line);
+    write = model.issue_write_back(0, second_line, OP_WRITE_CLEAN, 0, 1'b1);
+    read  = model.issue(1, OP_READ_SHARED, second_line);
+    wait_snoop(0, second_line);
+    cycles(40);
+    expect_true(model.requests[read].phase != REQ_DONE, "ReadShared did not wait for the write");
+    model.release_request(write);
+    wait_done(write);
+    wait_done(read);
+    expect_true(model.l1_state(0, second_line) == L1_SC, "WriteClean writer must keep a copy");
+
+    // Back-invalidation of a victim meets its WriteBack
+    way = 4;
+    masks = all_ways();
+    masks[0] = one_way(way);
+    commit(masks);
+    run(0, OP_READ_UNIQUE, third_line, id);
+    run_store(0, third_line);
+    write = model.issue_write_back(0, third_line, OP_WRITE_BACK, 0, 1'b1);
+    read  = model.issue(0, OP_READ_SHARED, fourth_line);
+    wait_snoop(0, third_line);
+    cycles(40);
+    expect_true(model.requests[read].phase != REQ_DONE, "eviction did not wait for the write");
+    model.release_request(write);
+    wait_done(write);
+    wait_done(read);
+    drain();
+    expect_true(count_of(model.aw_count, third_line) == 1, $sformatf(
+                "victim written %0d times", count_of(model.aw_count, third_line)));
+    expect_true(memory_image.exists(third_line) && memory_image[third_line] == model.shadow_value(
+                third_line), "memory lacks the data of the crossing WriteBack");
+    commit(all_ways());
+  endtask
+
+  task automatic test_clean_owner();
+    line_addr_t line;
+    int id;
+    int read;
+    int snoop;
+    line = line_at(12'h171, 21);
+    run(0, OP_READ_UNIQUE, line, id);
+    model.retain_pct = 100;
+    read = model.issue(1, OP_READ_SHARED, line);
+    wait_done(read, 300);
+    snoop = last_snoop(0, line);
+    expect_true(snoop >= 0 && model.snoop_log[snoop].snoop == ACSNOOP_READ_SHARED,
+                "clean owner was not snooped with ReadShared");
+    if (snoop >= 0) begin
+      expect_true(
+          model.snoop_log[snoop].resp[CR_IS_SHARED] && !model.snoop_log[snoop].write_pending &&
+                  !model.snoop_log[snoop].resp[CR_DATA_TRANSFER],
+          "owner answer not clean shared");
+    end
+    expect_true(model.l1_state(0, line) == L1_SC && model.l1_state(1, line) == L1_SC,
+                "both cores should share the line");
+    model.retain_pct = 70;
+  endtask
+
+  task automatic test_clean_unique_lost();
+    way_mask_t [NUM_CORES-1:0] masks;
+    line_addr_t line;
+    line_addr_t miss;
+    int id;
+    int read;
+    int upgrade;
+    int way;
+    line = line_at(12'h181, 23);
+    miss = line_at(12'h182, 23);
+    run(0, OP_READ_SHARED, line, id);
+    way = model.find_way(line);
+    masks = all_ways();
+    masks[1] = one_way(way);
+    commit(masks);
+
+    // Core 0 sits on the back-invalidation while its CleanUnique arrives
+    model.snoop_delay_min[0] = 100;
+    model.snoop_delay_max[0] = 100;
+    model.lost_copy_write_pct = 100;
+    read = model.issue(1, OP_READ_SHARED, miss);
+    wait_snoop(0, line);
+    upgrade = model.issue(0, OP_CLEAN_UNIQUE, line);
+    cycles(20);
+    model.snoop_delay_min[0] = 0;
+    model.snoop_delay_max[0] = 12;
+    wait_done(read);
+    wait_done(upgrade);
+    expect_true(model.requests[upgrade].nacks >= 1, "CleanUnique on a victim line was not NACKed");
+    expect_true(count_of(model.ar_count, line) == 2, "CleanUnique miss did not refetch the line");
+    expect_true(model.l1_state(0, line) == L1_UD, "core 0 should now own the line dirty");
+    cycles(5);
+    model.check_inclusion();
+    run(1, OP_READ_SHARED, line, id);
+    model.lost_copy_write_pct = 50;
+    commit(all_ways());
+  endtask
+
+  task automatic test_fill_error();
+    way_mask_t [NUM_CORES-1:0] masks;
+    line_addr_t line;
+    line_addr_t first_line;
+    line_addr_t second_line;
+    int first;
+    int second;
+    int id;
+    u_mem.latency_min = 40;
+    u_mem.latency_max = 40;
+    line = line_at(12'h191, 25);
+    u_mem.forced_errors[line] = 1;
+    first = model.issue(0, OP_READ_SHARED, line);
+    wait_granted(first);
+    cycles(5);
+    second = model.issue(other(0), OP_READ_SHARED, line);
+    wait_done(first);
+    wait_done(second);
+    expect_true(model.requests[first].error, "failed fill answered without SLVERR");
+    expect_true(model.requests[second].error, "merged read of a failed fill answered OKAY");
+    expect_true(model.find_way(line) < 0, "failed fill allocated the line");
+    run(0, OP_READ_SHARED, line, id);
+    expect_true(!model.requests[id].error, "refetch after a failed fill failed");
+
+    // The only way of a set fails its fill while another miss waits for it
+    first_line = line_at(12'h192, 27);
+    second_line = line_at(12'h193, 27);
+    masks = all_ways();
+    masks[0] = one_way(3);
+    commit(masks);
+    u_mem.forced_errors[first_line] = 1;
+    first = model.issue(0, OP_READ_SHARED, first_line);
+    wait_granted(first);
+    cycles(3);
+    second = model.issue(0, OP_READ_SHARED, second_line);
+    wait_done(first);
+    wait_done(second);
+    expect_true(model.requests[first].error, "failed fill answered without SLVERR");
+    expect_true(!model.requests[second].error, "waiting miss failed");
+    expect_true(model.requests[second].nacks >= 1, "waiting miss was not NACKed");
+    expect_true(model.find_way(second_line) == 3, "waiting miss did not take the released way");
+    commit(all_ways());
+  endtask
+
+  task automatic test_commit_victim();
+    way_mask_t [NUM_CORES-1:0] masks;
+    line_addr_t line;
+    line_addr_t later;
+    line_addr_t hits[$];
+    int id;
+    int fill;
+    longint commit_start;
+    longint worst;
+    int hit_ids[$];
+    line  = line_at(12'h1A1, 29);
+    later = line_at(12'h1A2, 29);
+    for (int unsigned index = 0; index < 6; index++) begin
+      hits.push_back(line_at(12'h1B0 + index, 31 + index));
+      run(1, OP_READ_SHARED, hits[index], id);
+    end
+    masks = all_ways();
+    masks[0] = one_way(2);
+    commit(masks);
+    u_mem.latency_min = 60;
+    u_mem.latency_max = 60;
+
+    // The fill has its way once its AR is out
+    fill = model.issue(0, OP_READ_SHARED, line);
+    while (count_of(model.ar_count, line) == 0) @(posedge clk);
+    masks[0] = one_way(6);
+    commit_start = model.cycle;
+    void'(model.commit_masks(masks));
+
+    // Hits from another core keep flowing around the commit
+    for (int unsigned round = 0; round < 4; round++) begin
+      foreach (hits[index]) model.drop_clean(1, hits[index]);
+      foreach (hits[index]) hit_ids.push_back(model.issue(1, OP_READ_SHARED, hits[index]));
+      foreach (hit_ids[index]) wait_done(hit_ids[index]);
+    end
+    wait_done(fill);
+    while (model.commit_pending) @(posedge clk);
+    expect_true(model.find_way(line) == 2, "reserved fill did not land in its way");
+    expect_true(model.epoch_done[model.epoch_done.size()-1] + 2 >= model.requests[fill].answered,
+                "commit done earlier the reserved fill landed");
+    worst = 0;
+    foreach (hit_ids[index]) begin
+      if (model.requests[hit_ids[index]].granted - model.requests[hit_ids[index]].presented > worst)
+          begin
+        worst = model.requests[hit_ids[index]].granted - model.requests[hit_ids[index]].presented;
+      end
+    end
+    $display("MEASURE commit_stall worst_grant_wait=%0d", worst - 1);
+    expect_true(worst - 1 <= 16, $sformatf("a hit waited %0d cycles around a commit", worst - 1));
+    run(0, OP_READ_SHARED, later, id);
+    expect_true(model.find_way(later) == 6, "allocation after the commit outside the new mask");
+    expect_true(commit_start > 0, "commit never started");
+    commit(all_ways());
+  endtask
+
+  // One grant per cycle with every port streaming hits to its own sets
+  task automatic test_throughput();
+    longint start_grants;
+    longint window;
+    model.present_pct = 100;
+    u_mem.latency_min = 20;
+    u_mem.latency_max = 20;
+    for (int unsigned core = 0; core < NUM_CORES; core++) begin
+      for (int unsigned index = 0; index < 8; index++) begin
+        model.stream_lines[core].push_back(line_at(12'h200 + core, core * 8 + index));
+      end
+    end
+    model.stream_enabled = 1'b1;
+    cycles(1500);
+    window = 1000;
+    start_grants = model.grant_count;
+    cycles(window);
+    $display("MEASURE p0_throughput grants=%0d cycles=%0d", model.grant_count - start_grants,
+             window);
+    expect_true(
+        model.grant_count - start_grants == window, $sformatf(
+        "%0d grants in %0d cycles of streaming hits", model.grant_count - start_grants, window));
+    model.stream_enabled = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------------
+  // Random tests
+
+  task automatic setup_random(int unsigned sets, int unsigned extra_tags, int unsigned budget);
+    int unsigned first_set;
+    first_set = model.rng.below(SETS_PER_BANK);
+    model.pool.delete();
+    for (int unsigned set_index = 0; set_index < sets; set_index++) begin
+      for (int unsigned tag = 0; tag < NUM_WAYS + extra_tags; tag++) begin
+        model.pool.push_back(line_at(12'h300 + tag, first_set + 7 * set_index));
+      end
+    end
+    model.random_budget = budget;
+    model.random_created = 0;
+    model.wb_cross_pct = 30;
+    model.write_delay_max = 20;
+    model.commit_delay_pct = 30;
+    model.present_pct = 70;
+    u_mem.read_error_pct = 2;
+    for (int unsigned core = 0; core < NUM_CORES; core++) begin
+      model.snoop_delay_min[core] = 0;
+      model.snoop_delay_max[core] = 20;
+      model.snoop_ready_pct[core] = 70;
+    end
+  endtask
+
+  task automatic run_random(int unsigned limit);
+    int unsigned waited;
+    model.random_enabled = 1'b1;
+    waited = 0;
+    while (model.random_created < model.random_budget && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (model.random_created < model.random_budget) begin
+      tb_error($sformatf(
+               "%s: only %0d of %0d requests issued in %0d cycles",
+               test_name,
+               model.random_created,
+               model.random_budget,
+               limit
+               ));
+    end
+    model.random_enabled = 1'b0;
+    u_mem.read_error_pct = 0;
+  endtask
+
+  task automatic test_random();
+    setup_random(3, 6, 4000);
+    model.commit_every = 1500;
+    run_random(200000);
+  endtask
+
+  // One set, fewer ways per core, so victims and NACKs for a way dominate
+  task automatic test_random_narrow();
+    setup_random(1, NUM_WAYS / 2, 3000);
+    model.commit_every = 400;
+    run_random(200000);
+  endtask
+
+  task automatic test_random_reset();
+    int unsigned waited;
+    longint released;
+    setup_random(2, 4, 1500);
+    run_random(100000);
+    model.random_budget  = 3000;
+    model.random_enabled = 1'b1;
+    u_mem.read_error_pct = 2;
+    cycles(200);
+
+    // Reset in the middle of traffic, then traffic from the first cycle after it
+    @(posedge clk);
+    rst_n <= 1'b0;
+    cycles(3);
+    rst_n <= 1'b1;
+    released = model.cycle;
+    model.present_pct = 100;
+    waited = 0;
+    while (!bank_cfg.init_done && waited < SETS_PER_BANK + 10) begin
+      @(posedge clk);
+      waited++;
+    end
+    expect_true(waited <= SETS_PER_BANK + 4, $sformatf("init took %0d cycles after reset", waited));
+    run_random(200000);
+    expect_true(model.grant_count > 0 && released > 0, "no traffic after reset");
+  endtask
+
+  // ---------------------------------------------------------------------------------
+  // Code self-check against the published vectors
+
+  function automatic void check_code_vectors();
+    tag_entry_t entry;
+    expect_true(word_check(64'h0000_0000_0000_0001) == 8'h07, "SECDED vector 1");
+    expect_true(word_check(64'h8000_0000_0000_0000) == 8'h57, "SECDED vector 2");
+    expect_true(word_check(64'hFFFF_FFFF_FFFF_FFFF) == 8'hD8, "SECDED vector 3");
+    expect_true(word_check(64'h0123_4567_89AB_CDEF) == 8'h42, "SECDED vector 4");
+    if (NUM_CORES == 4 && TAG_ENTRY_W == 27) begin
+      entry = tag_entry_t'(27'h557_9BAE);
+      expect_true(entry_check(entry) == 7'h04, "SECDED tag vector");
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------------
+  // Main
+
+  initial begin
+    int unsigned waited;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "read_miss_hit";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("cycles=%d", cycle_limit)) cycle_limit = 400000;
+    trace_on = $value$plusargs("trace=%h", trace_line);
+    if ($value$plusargs("interleave=%d", u_mem.interleave_pct))
+      $display("R interleave %0d%%", u_mem.interleave_pct);
+    tb_seed = seed;
+    memory_salt = mix64(seed);
+    init_codes();
+    model = new(BANK_ID, seed);
+    u_env.model = model;
+    u_mem.seed(seed);
+    check_code_vectors();
+
+    rst_n = 1'b0;
+    cycles(4);
+    rst_n <= 1'b1;
+    waited = 0;
+    while (!bank_cfg.init_done && waited < SETS_PER_BANK + 10) begin
+      @(posedge clk);
+      waited++;
+    end
+    expect_true(waited <= SETS_PER_BANK + 4, $sformatf("init took %0d cycles after reset", waited));
+    $display("TEST %s seed=%0d cores=%0d ways=%0d bank=%0d", test_name, seed, NUM_CORES, NUM_WAYS,
+             BANK_ID);
+
+    case (test_name)
+      "read_miss_hit": test_read_miss_hit();
+      "write_hit_miss": test_write_hit_miss();
+      "evict_dirty": test_evict_dirty();
+      "merge_read_shared": test_merge_read_shared();
+      "nack_wake": test_nack_wake();
+      "victim_reserved": test_victim_reserved();
+      "snoop_write_back": test_snoop_write_back();
+      "clean_owner": test_clean_owner();
+      "clean_unique_lost": test_clean_unique_lost();
+      "fill_error": test_fill_error();
+      "commit_victim": test_commit_victim();
+      "throughput": test_throughput();
+      "random": test_random();
+      "random_narrow": test_random_narrow();
+      "random_reset": test_random_reset();
+      default: tb_error($sformatf("unknown test %s", test_name));
+    endcase
+
+    drain();
+    model.final_check();
+    $display("STATS grants=%0d nacks=%0d wakes=%0d spurious_wakes=%0d discards=%0d crossings=%0d",
+             model.grant_count, model.nack_count, model.wake_count, model.spurious_wakes,
+             model.discard_count, model.cross_count);
+    if (error_count == 0) $display("TEST PASSED %s seed=%0d", test_name, seed);
+    else $display("TEST FAILED %s seed=%0d errors=%0d", test_name, seed, error_count);
+    $finish;
+  end
+
+  // Run limit
+  initial begin
+    #1;
+    while (model == null) #1;
+    forever begin
+      @(posedge clk);
+      if (model.cycle > longint'(cycle_limit)) begin
+        tb_error($sformatf("%s: run limit of %0d cycles reached", test_name, cycle_limit));
+        $display("TEST FAILED %s seed=%0d errors=%0d", test_name, seed, error_count);
+        $finish;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,61 @@
+#!/usr/bin/env bash
+# Runs the bank unit tests and fails on any failure not listed as a known issue
+set -u
+
+build_dir=$1
+builds=$2
+directed_tests=$3
+directed_seeds=$4
+random_tests=$5
+random_seeds=$6
+known_issues=$7
+jobs=$8
+
+runs=()
+for build in $builds; do
+  for test in $directed_tests; do
+    for seed in $directed_seeds; do runs+=("$build $test $seed"); done
+  done
+  for test in $random_tests; do
+    for seed in $random_seeds; do runs+=("$build $test $seed"); done
+  done
+done
+
+run_one() {
+  local build=$1 test=$2 seed=$3
+  local log="$build_dir/$build/logs/${test}_${seed}.log"
+  mkdir -p "$build_dir/$build/logs"
+  timeout 900 "$build_dir/$build/Vfl2_tb_bank" "+test=$test" "+seed=$seed" \
+    "+verilator+seed+$seed" "+verilator+rand+reset+2" > "$log" 2>&1
+  local status=$?
+  if [ $status -eq 0 ] && grep -q "^TEST PASSED $test seed=$seed" "$log"; then
+    echo "PASS $build $test $seed"
+  else
+    echo "FAIL $build $test $seed"
+  fi
+}
+export -f run_one
+export build_dir
+
+results=$(printf '%s\n' "${runs[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one {}')
+
+# A known issue is a line "<test> <build or all> <reason>"
+unexpected=0
+while read -r verdict build test seed; do
+  known=$(grep -E "^${test}[[:space:]]+(${build}|all)[[:space:]]" "$known_issues" 2>/dev/null | head -1)
+  if [ "$verdict" = PASS ]; then
+    if [ -n "$known" ]; then
+      echo "PASS  $build $test seed $seed (listed as a known issue, now passes)"
+    else
+      echo "PASS  $build $test seed $seed"
+    fi
+  elif [ -n "$known" ]; then
+    echo "KNOWN $build $test seed $seed"
+  else
+    echo "FAIL  $build $test seed $seed, see $build_dir/$build/logs/${test}_${seed}.log"
+    unexpected=1
+  fi
+done < <(printf '%s\n' "$results" | sort -k2,2 -k3,3 -k4,4n)
+
+grep -h "^MEASURE" "$build_dir"/*/logs/*.log 2>/dev/null | sort | uniq -c | sed 's/^/  /'
+exit $unexpected
