@@ -203,15 +203,15 @@ module fl2_bank_smoke_tb;
   end
 
   // Responses and wake-ups, as the ingress sees them
-  rsp_t responses[NUM_CORES][$];
-  longint unsigned response_cycles[NUM_CORES][$];
+  rsp_t responses[NUM_CORES][2][$];
+  longint unsigned response_cycles[NUM_CORES][2][$];
   logic woken[NUM_CORES][NUM_MSHRS];
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (rsp.valid) begin
-        responses[rsp.rsp.port].push_back(rsp.rsp);
-        response_cycles[rsp.rsp.port].push_back(cycle);
+        responses[rsp.rsp.port][rsp.rsp.is_write].push_back(rsp.rsp);
+        response_cycles[rsp.rsp.port][rsp.rsp.is_write].push_back(cycle);
       end
       if (rsp.wake_valid) begin
         for (int c = 0; c < NUM_CORES; c++) begin
@@ -248,7 +248,9 @@ module fl2_bank_smoke_tb;
       do @(posedge clk); while (!req.ready[port]);
       start = cycle;
       req.valid[port] <= 1'b0;
-      while (responses[port].size() == 0) begin
+      while (responses[port][op_is_write(
+          op
+      )].size() == 0) begin
         @(posedge clk);
         if (cycle - start > 3000) begin
           fail($sformatf("no response to op %0d at %h", op, addr));
@@ -257,8 +259,8 @@ module fl2_bank_smoke_tb;
           return;
         end
       end
-      answer  = responses[port].pop_front();
-      latency = int'(response_cycles[port].pop_front() - start);
+      answer  = responses[port][op_is_write(op)].pop_front();
+      latency = int'(response_cycles[port][op_is_write(op)].pop_front() - start);
       if (answer.kind != RSP_NACK) return;
       while (!woken[port][answer.mshr]) begin
         @(posedge clk);
@@ -299,6 +301,20 @@ module fl2_bank_smoke_tb;
   endfunction
 
   localparam int unsigned PEER = NUM_CORES - 1;
+  localparam int unsigned THIRD = 2 % NUM_CORES;
+  localparam int unsigned FOURTH = 3 % NUM_CORES;
+
+  rsp_t answers_by_port[NUM_CORES];
+
+  // The same read from every port at once
+  task automatic read_all(op_e op, logic [ADDR_W-1:0] addr);
+    fork
+      read(0, op, addr, answers_by_port[0]);
+      read(1, op, addr, answers_by_port[1]);
+      if (NUM_CORES > 2) read(THIRD, op, addr, answers_by_port[THIRD]);
+      if (NUM_CORES > 3) read(FOURTH, op, addr, answers_by_port[FOURTH]);
+    join
+  endtask
 
   rsp_t answer;
   int unsigned latency;
@@ -311,6 +327,12 @@ module fl2_bank_smoke_tb;
   logic [ADDR_W-1:0] line_c;
   logic [ADDR_W-1:0] line_d;
   logic [ADDR_W-1:0] line_e;
+  logic [ADDR_W-1:0] line_f;
+  logic [ADDR_W-1:0] line_g;
+  int unsigned reads_before;
+  int unsigned reads_issued = 0;
+
+  always @(posedge clk) if (mem.ar_valid && mem.ar_ready) reads_issued++;
 
   initial begin
     rst_n = 1'b0;
@@ -329,6 +351,7 @@ module fl2_bank_smoke_tb;
     line_e = line_address(9, 1);
 
     // Read miss, then a hit three cycles after the grant
+    $display("[%0d] Read miss, then a hit three cycles after the grant", cycle);
     read(0, OP_READ_SHARED, line_a, answer);
     expect_data(answer, memory_line(addr_line(line_a)), 1'b1, "read miss");
     request(0, OP_READ_SHARED, line_a, '0, '0, answer, latency);
@@ -336,6 +359,8 @@ module fl2_bank_smoke_tb;
     if (latency != 3) fail($sformatf("read hit: %0d cycles from grant, expected 3", latency));
 
     // Upgrade snoops the first reader, then the new owner writes the line back
+    $display("[%0d] Upgrade snoops the first reader, then the new owner writes the line back",
+             cycle);
     read(1, OP_READ_UNIQUE, line_a, answer);
     expect_data(answer, memory_line(addr_line(line_a)), 1'b0, "read unique");
     if (snoops_seen[0] != 1 || last_snoop[0].snoop != ACSNOOP_CLEAN_INVALID) begin
@@ -347,6 +372,7 @@ module fl2_bank_smoke_tb;
     expect_data(answer, written, 1'b1, "read after write-back");
 
     // Fill the set until the dirty line is evicted and written to memory
+    $display("[%0d] Fill the set until the dirty line is evicted and written to memory", cycle);
     for (int unsigned t = 0; t < NUM_WAYS + 1; t++) begin
       read(0, OP_READ_SHARED, line_address(100 + t, 3 % SETS_PER_BANK), answer);
       expect_data(answer, memory_line(addr_line(line_address(100 + t, 3 % SETS_PER_BANK))), 1'b1,
@@ -360,6 +386,7 @@ module fl2_bank_smoke_tb;
     expect_data(answer, written, 1'b1, "refetch after eviction");
 
     // Owner passes dirty data to a reader, and the L2 keeps it
+    $display("[%0d] Owner passes dirty data to a reader, and the L2 keeps it", cycle);
     read(1, OP_READ_UNIQUE, line_b, answer);
     dirty_data = pattern(addr_line(line_b), 11);
     answers[1].push_back('{resp: 5'b01101, write_pending: 1'b0, data: dirty_data});
@@ -370,6 +397,8 @@ module fl2_bank_smoke_tb;
     expect_data(answer, dirty_data, 1'b1, "second read of a dirty line");
 
     // A snoop meets the owner's WriteBack, and the upgrade waits for the write
+    $display("[%0d] A snoop meets the owner's WriteBack, and the upgrade waits for the write",
+             cycle);
     read(1, OP_READ_UNIQUE, line_c, answer);
     written = pattern(addr_line(line_c), 13);
     answers[1].push_back('{resp: 5'b01000, write_pending: 1'b1, data: '0});
@@ -384,6 +413,7 @@ module fl2_bank_smoke_tb;
     expect_data(answer, written, 1'b0, "upgrade across a WriteBack");
 
     // CleanInvalid of a dirty line waits for memory
+    $display("[%0d] CleanInvalid of a dirty line waits for memory", cycle);
     read(PEER, OP_CLEAN_INVALID, line_c, answer);
     if (answer.kind != RSP_DONE || answer.error) fail("clean invalid: bad response");
     if (!memory.exists(addr_line(line_c)) || memory[addr_line(line_c)] != written) begin
@@ -391,6 +421,7 @@ module fl2_bank_smoke_tb;
     end
 
     // Partial WriteNoSnoop merges into the line
+    $display("[%0d] Partial WriteNoSnoop merges into the line", cycle);
     strb = '0;
     for (int b = 3; b < 21; b++) strb[b] = 1'b1;
     written = pattern(addr_line(line_d), 17);
@@ -400,12 +431,98 @@ module fl2_bank_smoke_tb;
     expect_data(answer, merged, 1'b0, "read after partial write");
 
     // A failed fill answers SLVERR and allocates nothing
+    $display("[%0d] A failed fill answers SLVERR and allocates nothing", cycle);
     read_error[addr_line(line_e)] = 1'b1;
     read(0, OP_READ_SHARED, line_e, answer);
     if (answer.kind != RSP_DATA || !answer.error) fail("failed fill: no SLVERR");
     read_error.delete(addr_line(line_e));
     read(0, OP_READ_SHARED, line_e, answer);
     expect_data(answer, memory_line(addr_line(line_e)), 1'b1, "read after failed fill");
+
+    // Readers of a line being filled wait and then hit, with one memory read
+    $display("[%0d] Readers of a line being filled wait and then hit, with one memory read", cycle);
+    line_f = line_address(10, 2 % SETS_PER_BANK);
+    reads_before = reads_issued;
+    read_all(OP_READ_SHARED, line_f);
+    for (int c = 0; c < NUM_CORES; c++) begin
+      expect_data(answers_by_port[c], memory_line(addr_line(line_f)), 1'b1, "merged reader");
+    end
+    if (reads_issued != reads_before + 1) fail("merged readers: more than one memory read");
+
+    // Upgrades from every core are served one after the other
+    $display("[%0d] Upgrades from every core are served one after the other", cycle);
+    read_all(OP_READ_UNIQUE, line_f);
+    for (int c = 0; c < NUM_CORES; c++) begin
+      expect_data(answers_by_port[c], memory_line(addr_line(line_f)), 1'b0, "competing upgrade");
+    end
+
+    // A back-invalidation meets the owner's WriteBack, which lands in the write-back entry
+    $display(
+        "[%0d] A back-invalidation meets the owner's WriteBack, which lands in the write-back entry",
+        cycle);
+    for (int c = 0; c < NUM_CORES; c++) cfg.mask_next[c] = way_mask_t'(c == 0 ? 1 : '1);
+    @(posedge clk);
+    cfg.commit <= 1'b1;
+    @(posedge clk);
+    cfg.commit <= 1'b0;
+    wait (cfg.commit_done);
+    line_g = line_address(11, 0);
+    read(0, OP_READ_UNIQUE, line_g, answer);
+    written = pattern(addr_line(line_g), 19);
+    answers[0].push_back('{resp: 5'b01000, write_pending: 1'b1, data: '0});
+    fork
+      read(0, OP_READ_UNIQUE, line_address(12, 0), answer);
+      begin
+        wait (snoops_seen[0] > 0 && last_snoop[0].line == addr_line(line_g));
+        repeat (3) @(posedge clk);
+        write(0, OP_WRITE_BACK, line_g, written, '1);
+      end
+    join
+    expect_data(answer, memory_line(addr_line(line_address(12, 0))), 1'b0, "miss with one way");
+    repeat (30) @(posedge clk);
+    if (memory_line(addr_line(line_g)) != written) fail("write-back into an eviction lost");
+    for (int c = 0; c < NUM_CORES; c++) cfg.mask_next[c] = '1;
+    cfg.commit <= 1'b1;
+    @(posedge clk);
+    cfg.commit <= 1'b0;
+    wait (cfg.commit_done);
+
+    // A partial WriteBack meets an upgrade's snoop and is merged before the data goes out
+    $display(
+        "[%0d] A partial WriteBack meets an upgrade's snoop and is merged before the data goes out",
+        cycle);
+    read(1, OP_READ_UNIQUE, line_e, answer);
+    strb = '0;
+    for (int b = 8; b < 13; b++) strb[b] = 1'b1;
+    written = pattern(addr_line(line_e), 23);
+    merged  = merge(memory_line(addr_line(line_e)), written, strb);
+    answers[1].push_back('{resp: 5'b01000, write_pending: 1'b1, data: '0});
+    fork
+      read(0, OP_READ_UNIQUE, line_e, answer);
+      begin
+        wait (snoops_seen[1] > 0 && last_snoop[1].line == addr_line(line_e));
+        repeat (2) @(posedge clk);
+        write(1, OP_WRITE_BACK, line_e, written, strb);
+      end
+    join
+    expect_data(answer, merged, 1'b0, "upgrade across a partial WriteBack");
+
+    // CleanShared takes the owner's dirty data to memory and keeps the line
+    $display("[%0d] CleanShared takes the owner's dirty data to memory and keeps the line", cycle);
+    dirty_data = pattern(addr_line(line_e), 29);
+    answers[0].push_back('{resp: 5'b01101, write_pending: 1'b0, data: dirty_data});
+    read(PEER, OP_CLEAN_SHARED, line_e, answer);
+    if (answer.kind != RSP_DONE || answer.error) fail("clean shared: bad response");
+    if (memory_line(addr_line(line_e)) != dirty_data) fail("clean shared: memory not up to date");
+    read(PEER, OP_READ_SHARED, line_e, answer);
+    expect_data(answer, dirty_data, 1'b1, "read after clean shared");
+
+    // MakeInvalid drops the line without a write
+    $display("[%0d] MakeInvalid drops the line without a write", cycle);
+    reads_before = memory_writes;
+    read(1, OP_MAKE_INVALID, line_e, answer);
+    if (answer.kind != RSP_DONE || answer.error) fail("make invalid: bad response");
+    if (memory_writes != reads_before) fail("make invalid: line written to memory");
 
     repeat (20) @(posedge clk);
     if (errors == 0) begin
