@@ -377,7 +377,9 @@ module fl2_mshr
   logic [LB_ADDR_W-1:0] lb_wr_addr;
   beat_data_t lb_wr_data;
 
-  assign r_ready = !lb_write.valid;
+  logic running;
+
+  assign r_ready = running && !lb_write.valid;
   assign r_take = r_valid && r_ready;
   assign lb_wr_en = lb_write.valid || r_take;
   assign lb_wr_addr = lb_write.valid ? lb_write.addr : {r_id, fill_beats[r_id]};
@@ -438,6 +440,7 @@ module fl2_mshr
         error_ports[m] <= '0;
         way_waiters[m] <= '0;
       end
+      running <= 1'b0;
       wake_valid <= 1'b0;
       wake <= '0;
       wake_pointer <= '0;
@@ -445,6 +448,7 @@ module fl2_mshr
       ar_pointer <= '0;
       ar_valid <= 1'b0;
     end else begin
+      running <= 1'b1;
       wake_valid <= 1'b0;
 
       // Pass grants
