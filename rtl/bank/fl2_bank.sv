@@ -214,6 +214,8 @@ module fl2_bank
   ) u_resolve (
       .clk(clk),
       .rst_n(rst_n),
+      .p0_valid(arr.tag_rd_en),
+      .p0_set(arr.tag_rd_set),
       .p1_valid(p1_valid),
       .p1_op(p1_op),
       .p1_data(p1_data),

@@ -15,6 +15,10 @@ module fl2_bank_resolve
     input logic clk,
     input logic rst_n,
 
+    // Set read in P0
+    input logic p0_valid,
+    input set_idx_t p0_set,
+
     // P1 operation
     input logic p1_valid,
     input pipe_op_t p1_op,
@@ -111,7 +115,11 @@ module fl2_bank_resolve
 
   assign set = line_set(p1_op.line);
   assign tag = line_tag(p1_op.line);
-  assign use_override = override_valid && override_set == set;
+  logic override_load;
+  logic p1_override;
+
+  // The corrected-row match is registered from P0, so the row select comes from a flop
+  assign use_override = p1_override;
   assign row_raw = use_override ? override_row : tag_rd_raw;
   assign row_fixed = use_override ? override_row : tag_rd_fixed;
   assign row_single = use_override ? '0 : tag_rd_single & ~retired;
@@ -737,12 +745,15 @@ module fl2_bank_resolve
   assign d_strb = p2_strb;
 
   // Failed sets and the corrected-row register
+  assign override_load = p2_override && (!override_fresh || override_set == p2_set);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       failed_sets <= '0;
       override_valid <= 1'b0;
       override_fresh <= 1'b0;
       override_set <= '0;
+      p1_override <= 1'b0;
     end else begin
       if (p2_fail) begin
         failed_sets[p2_set] <= 1'b1;
@@ -752,7 +763,9 @@ module fl2_bank_resolve
       end
       // A newer error waits until the held row has been used once, so two stuck
       // sets cannot keep stealing the register from each other
-      if (p2_override && (!override_fresh || override_set == p2_set)) begin
+      p1_override <= p0_valid && (override_load ? p2_set == p0_set
+          : override_valid && override_set == p0_set);
+      if (override_load) begin
         override_valid <= 1'b1;
         override_fresh <= 1'b1;
         override_set   <= p2_set;
@@ -761,7 +774,7 @@ module fl2_bank_resolve
   end
 
   always_ff @(posedge clk) begin
-    if (p2_override && (!override_fresh || override_set == p2_set)) begin
+    if (override_load) begin
       override_row <= tag_wr_row;
     end else if (p2_tag_we && override_valid && override_set == p2_set) begin
       override_row <= tag_wr_row;
