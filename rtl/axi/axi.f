@@ -1,0 +1,1 @@
+fl2_axi_master.sv
