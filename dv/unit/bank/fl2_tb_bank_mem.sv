@@ -95,6 +95,9 @@ module fl2_tb_bank_mem
     end else if (rng.chance(read_error_pct)) begin
       entry.error_beats[rng.below(BEATS_PER_LINE)] = 1'b1;
     end
+    if (trace_on && entry.error_beats != '0) begin
+      tb_note($sformatf("memory: fill of line %h id %0d will fail", line, id));
+    end
     entry.due  = tb_cycle + latency();
     entry.beat = 0;
     reads.push_back(entry);

@@ -103,6 +103,10 @@ package fl2_tb_bank_model_pkg;
     longint last_ar[line_addr_t];
     longint last_aw[line_addr_t];
     longint failed_fill[line_addr_t];
+    bit mergeable_fill[line_addr_t];
+    bit fill_mergeable[int];
+    int failed_owner[line_addr_t];
+    int fill_owner[int];
     bit fill_error[int];
     core_mask_t alloc_cores[line_addr_t];
     longint alloc_start[line_addr_t];
@@ -376,6 +380,7 @@ package fl2_tb_bank_model_pkg;
       request.send_after = cycle + delay;
       request.presented = -1;
       request.granted = -1;
+      request.first_granted = -1;
       request.answered = -1;
       request.attempts = 0;
       request.nacks = 0;
@@ -670,7 +675,13 @@ package fl2_tb_bank_model_pkg;
                ));
 
       // Error only after a failed fill of the line while the request was in the bank
-      error_allowed = fill_failed_since(request.line, request.granted);
+      // A request fails with its own fill or a read fill it merged onto, even when sent again
+      error_allowed = fill_failed_since(request.line, request.granted) ||
+          (failed_owner.exists(request.line) && failed_owner[request.line] == id &&
+           fill_failed_since(request.line, request.first_granted)) ||
+          (request.op inside {OP_READ_SHARED, OP_READ_NOSNOOP} &&
+           fill_failed_since(request.line, request.first_granted) &&
+           mergeable_fill.exists(request.line) && mergeable_fill[request.line]);
       if (response.error && !error_allowed) begin
         tb_error($sformatf("%s answered SLVERR without a failed fill", request_text(id)));
       end
@@ -740,6 +751,7 @@ package fl2_tb_bank_model_pkg;
           requests[id].phase  = REQ_READY;
           requests[id].replay = 1'b0;
           requests[id].discards++;
+          requests[id].attempts = 0;
           requests[id].send_after = cycle + rng.range(1, 8);
           send_queue[core].push_back(id);
           pending_commit_id.delete(index);
@@ -755,6 +767,7 @@ package fl2_tb_bank_model_pkg;
       bit found;
       if (!in.wake_valid) return;
       wake_count++;
+      if (trace_on) tb_note($sformatf("wake ports %b MSHR %0d", in.wake.ports, in.wake.mshr));
       for (int unsigned port = 0; port < NUM_CORES; port++) begin
         if (in.wake.ports[port]) begin
           found = 1'b0;
@@ -784,6 +797,7 @@ package fl2_tb_bank_model_pkg;
           id = presenting[port];
           requests[id].phase = REQ_BANK;
           requests[id].granted = cycle;
+          if (requests[id].attempts == 0) requests[id].first_granted = cycle;
           requests[id].attempts++;
           presenting[port] = -1;
           grant_count++;
@@ -1053,19 +1067,30 @@ package fl2_tb_bank_model_pkg;
     function void observe_memory();
       core_mask_t cores;
       longint start;
+      longint latest;
       if (in.mem_ar_valid && in.mem_ar_ready) begin
         fill_line[int'(in.mem_ar_id)] = in.mem_ar_line;
         fill_error[int'(in.mem_ar_id)] = 1'b0;
+        fill_mergeable[int'(in.mem_ar_id)] = 1'b0;
+        fill_owner[int'(in.mem_ar_id)] = -1;
         ar_count[in.mem_ar_line] = ar_count.exists(in.mem_ar_line) ? ar_count[in.mem_ar_line] + 1 :
             1;
         last_ar[in.mem_ar_line] = cycle;
         tb_trace(in.mem_ar_line, $sformatf("AR id %0d", in.mem_ar_id));
         cores = '0;
         start = cycle;
+        latest = -1;
         foreach (outstanding[id]) begin
-          if (requests[id].line == in.mem_ar_line && requests[id].phase == REQ_BANK) begin
+          // A partial write or merge may already have been NACKed by the time its fill goes out
+          if (requests[id].line == in.mem_ar_line && requests[id].attempts > 0) begin
             cores[requests[id].port] = 1'b1;
-            if (requests[id].granted < start) start = requests[id].granted;
+            if (requests[id].first_granted < start) start = requests[id].first_granted;
+            if (requests[id].granted > latest) begin
+              latest = requests[id].granted;
+              fill_owner[int'(in.mem_ar_id)] = id;
+              fill_mergeable[int'(in.mem_ar_id)] = requests[id].op inside {OP_READ_SHARED,
+                                                                           OP_READ_NOSNOOP};
+            end
           end
         end
         if (cores != '0) begin
@@ -1078,6 +1103,8 @@ package fl2_tb_bank_model_pkg;
         if (in.mem_r_resp[1]) fill_error[int'(in.mem_r_id)] = 1'b1;
         if (in.mem_r_last && fill_error[int'(in.mem_r_id)]) begin
           failed_fill[fill_line[int'(in.mem_r_id)]] = cycle;
+          mergeable_fill[fill_line[int'(in.mem_r_id)]] = fill_mergeable[int'(in.mem_r_id)];
+          failed_owner[fill_line[int'(in.mem_r_id)]] = fill_owner[int'(in.mem_r_id)];
         end
       end
       if (in.mem_aw_valid && in.mem_aw_ready) begin
@@ -1504,6 +1531,8 @@ package fl2_tb_bank_model_pkg;
       alloc_start.delete();
       fill_line.delete();
       fill_error.delete();
+      fill_mergeable.delete();
+      fill_owner.delete();
       for (int unsigned port = 0; port < NUM_CORES; port++) begin
         send_queue[port].delete();
         presenting[port] = -1;

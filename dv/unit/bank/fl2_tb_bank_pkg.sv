@@ -36,6 +36,7 @@ package fl2_tb_bank_pkg;
     longint send_after;
     longint presented;
     longint granted;
+    longint first_granted;
     longint answered;
     int unsigned attempts;
     int unsigned nacks;

@@ -57,5 +57,8 @@ while read -r verdict build test seed; do
   fi
 done < <(printf '%s\n' "$results" | sort -k2,2 -k3,3 -k4,4n)
 
-grep -h "^MEASURE" "$build_dir"/*/logs/*.log 2>/dev/null | sort | uniq -c | sed 's/^/  /'
+for build in $builds; do
+  grep -h "^MEASURE" "$build_dir/$build"/logs/*.log 2>/dev/null | sort | uniq -c |
+    sed "s/^ */  $build /"
+done
 exit $unexpected
