@@ -43,7 +43,7 @@ elab:
 	@mkdir -p $(BUILD_DIR)/elab
 	@for build in $(SHIPPED_BUILDS); do \
 	  echo "yosys elab: $$build"; \
-	  SRAM_LIB_DIR=$(SRAM_LIB_DIR) FL2_BUILD=$$build \
+	  SRAM_LIB_DIR=$(SRAM_LIB_DIR) FL2_BUILD=$$build ELAB_OUT=$(BUILD_DIR)/elab \
 	    yosys -q -l $(BUILD_DIR)/elab/$$build.log -c syn/elab.tcl; \
 	done
 

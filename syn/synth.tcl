@@ -1,5 +1,4 @@
 # Full-size synthesis of one build onto the IHP SG13G2 standard cells at the slow corner
-yosys -import
 
 set build $::env(FL2_BUILD)
 set out_dir $::env(SYNTH_OUT)
@@ -10,21 +9,21 @@ if {[llength $sram_libs] == 0} {
 }
 
 foreach lib $sram_libs {
-  read_liberty -lib $lib
+  yosys read_liberty -lib $lib
 }
-read_liberty -lib $std_lib
+yosys read_liberty -lib $std_lib
 
-read_slang -F rtl/fl2_${build}.f --top fl2_top
-hierarchy -check -top fl2_top
-synth -top fl2_top -flatten
-dfflibmap -liberty $std_lib
-abc -liberty $std_lib -D 12500
-opt_clean -purge
-hilomap -singleton -hicell sg13g2_tiehi L_HI -locell sg13g2_tielo L_LO
-setundef -zero
-splitnets -ports
-autoname
-opt_clean -purge
+yosys read_slang -F rtl/fl2_${build}.f --top fl2_top
+yosys hierarchy -check -top fl2_top
+yosys synth -top fl2_top -flatten
+yosys dfflibmap -liberty $std_lib
+yosys abc -liberty $std_lib -D 12500
+yosys opt_clean -purge
+yosys hilomap -singleton -hicell sg13g2_tiehi L_HI -locell sg13g2_tielo L_LO
+yosys setundef -zero
+yosys splitnets -ports
+yosys autoname
+yosys opt_clean -purge
 
-tee -o $out_dir/stat.txt stat -liberty $std_lib
-write_verilog -noattr -noexpr $out_dir/fl2_top.v
+yosys tee -o $out_dir/stat.txt stat -liberty $std_lib
+yosys write_verilog -noattr -noexpr $out_dir/fl2_top.v

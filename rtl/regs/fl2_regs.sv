@@ -64,7 +64,10 @@ module fl2_regs
   logic apb_write;
   logic apb_read;
   logic [APB_ADDR_W-1:0] offset;
+  // Only the low half of a write reaches a register in this build
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [APB_DATA_W-1:0] write_data;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [APB_DATA_W-1:0] read_data;
   logic commit_write;
   logic commit_valid;
