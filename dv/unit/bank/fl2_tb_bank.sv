@@ -737,6 +737,14 @@ module fl2_tb_bank;
     run_random(200000);
   endtask
 
+  // Each core keeps to its own lines, so lines meet only through sets and victims
+  task automatic test_random_private();
+    setup_random(2, 2 * NUM_WAYS, 3000);
+    model.private_lines = 1'b1;
+    model.commit_every  = 800;
+    run_random(200000);
+  endtask
+
   task automatic test_random_reset();
     int unsigned waited;
     longint released;
@@ -825,6 +833,7 @@ module fl2_tb_bank;
       "throughput": test_throughput();
       "random": test_random();
       "random_narrow": test_random_narrow();
+      "random_private": test_random_private();
       "random_reset": test_random_reset();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase

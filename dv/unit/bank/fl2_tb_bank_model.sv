@@ -53,6 +53,7 @@ package fl2_tb_bank_model_pkg;
 
     // Random traffic
     bit random_enabled;
+    bit private_lines;
     int unsigned issue_pct = 30;
     int unsigned store_pct = 10;
     int unsigned commit_every = 0;
@@ -88,6 +89,8 @@ package fl2_tb_bank_model_pkg;
     // Snoops
     tb_snoop_t snoop_queue[NUM_CORES][$];
     snp_cr_t cr_out[NUM_CORES][$];
+    line_addr_t cr_out_line[NUM_CORES][$];
+    bit cr_presented[NUM_CORES];
     line_data_t cd_out_data[NUM_CORES][$];
     mshr_idx_t cd_out_tag[NUM_CORES][$];
     longint cd_out_due[NUM_CORES][$];
@@ -292,6 +295,12 @@ package fl2_tb_bank_model_pkg;
       int id;
       id = line_request(core, line);
       return id >= 0 && requests[id].op inside {OP_WRITE_BACK, OP_EVICT};
+    endfunction
+
+    function bit write_outstanding(int unsigned core, line_addr_t line);
+      int id;
+      id = line_request(core, line);
+      return id >= 0 && requests[id].op inside {OP_WRITE_BACK, OP_WRITE_CLEAN};
     endfunction
 
     // A core with a WriteBack or Evict outstanding has given the line up
@@ -896,7 +905,11 @@ package fl2_tb_bank_model_pkg;
         end
 
         // CR and CD handshakes
-        if (drive_cr_valid[core] && in.cr_ready[core]) void'(cr_out[core].pop_front());
+        if (drive_cr_valid[core] && in.cr_ready[core]) begin
+          void'(cr_out[core].pop_front());
+          void'(cr_out_line[core].pop_front());
+          cr_presented[core] = 1'b0;
+        end
         if (drive_cd_valid[core] && in.cd_ready[core]) begin
           cd_beat[core]++;
           if (cd_beat[core] == BEATS_PER_LINE) begin
@@ -1034,6 +1047,7 @@ package fl2_tb_bank_model_pkg;
       answer.write_pending = write_pending;
       answer.tag = snoop.tag;
       cr_out[core].push_back(answer);
+      cr_out_line[core].push_back(line);
       record_answer(core, line, resp, write_pending);
       tb_trace(line, $sformatf(
                "core %0d answers %b write_pending %0d, now %s",
@@ -1405,7 +1419,7 @@ package fl2_tb_bank_model_pkg;
       int unsigned offset;
       int id;
 
-      line = pool[rng.below(pool.size())];
+      line = pick_line(core);
       if (line_request(core, line) >= 0) return;
       state = l1_state(core, line);
       roll = rng.below(100);
@@ -1456,6 +1470,14 @@ package fl2_tb_bank_model_pkg;
       if (id >= 0) random_created++;
     endfunction
 
+    // With private lines every core keeps to its own share of the pool
+    function line_addr_t pick_line(int unsigned core);
+      int unsigned index;
+      index = rng.below(pool.size());
+      if (private_lines) index = index - index % NUM_CORES + core;
+      return pool[index % pool.size()];
+    endfunction
+
     function way_mask_t random_mask();
       way_mask_t mask;
       mask = rng.chance(30) ? '1 : way_mask_t'(rng.next());
@@ -1469,7 +1491,7 @@ package fl2_tb_bank_model_pkg;
       for (int unsigned core = 0; core < NUM_CORES; core++) begin
         if (random_created < random_budget && rng.chance(issue_pct)) random_request(core);
         if (rng.chance(store_pct)) begin
-          line = pool[rng.below(pool.size())];
+          line = pick_line(core);
           if (l1_state(core, line) inside {L1_UC, L1_UD} && line_request(core, line) < 0) begin
             store_random(core, line);
           end
@@ -1540,6 +1562,8 @@ package fl2_tb_bank_model_pkg;
         for (int slot = 0; slot < WRITE_BUFS; slot++) write_buf_owner[port][slot] = -1;
         snoop_queue[port].delete();
         cr_out[port].delete();
+        cr_out_line[port].delete();
+        cr_presented[port] = 1'b0;
         cd_out_data[port].delete();
         cd_out_tag[port].delete();
         cd_out_due[port].delete();
@@ -1633,7 +1657,16 @@ package fl2_tb_bank_model_pkg;
         drive_snp_ready[port] = rng.chance(snoop_ready_pct[port]);
 
         drive_cr_valid[port]  = cr_out[port].size() > 0;
-        if (cr_out[port].size() > 0) drive_cr[port] = cr_out[port][0];
+        if (cr_out[port].size() > 0) begin
+          // The snoop port flags a pending write as it passes the CR on, not when the L1 answered
+          if (!cr_presented[port]) begin
+            cr_out[port][0].write_pending = write_outstanding(port, cr_out_line[port][0]);
+            record_answer(port, cr_out_line[port][0], cr_out[port][0].resp,
+                          cr_out[port][0].write_pending);
+            cr_presented[port] = 1'b1;
+          end
+          drive_cr[port] = cr_out[port][0];
+        end
 
         if (drive_cd_valid[port] && !in.cd_ready[port]) begin
           drive_cd_valid[port] = 1'b1;
