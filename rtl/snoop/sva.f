@@ -1,1 +1,2 @@
 // snoop assertion checkers, bound from the testbench
+fl2_snoop_port_sva.sv

@@ -1,0 +1,380 @@
+// Assertions on one ingress port, bound into fl2_ingress
+module fl2_ingress_sva
+  import fl2_pkg::*;
+#(
+    parameter int unsigned PORT_ID = 0,
+    // Cycles an accepted AR may wait for its first beat before we call it lost
+    parameter int unsigned RESPONSE_BOUND = 50000
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic init_done,
+
+    // ACE port
+    input logic arvalid,
+    input logic arready,
+    input logic [ACE_ID_W-1:0] arid,
+    input logic rvalid,
+    input logic rready,
+    input logic [ACE_ID_W-1:0] rid,
+    input beat_data_t rdata,
+    input logic [3:0] rresp,
+    input logic rlast,
+    input logic rack,
+    input logic awvalid,
+    input logic awready,
+    input logic [ACE_ID_W-1:0] awid,
+    input logic wready,
+    input logic bvalid,
+    input logic bready,
+    input logic [ACE_ID_W-1:0] bid,
+    input logic [1:0] bresp,
+    input logic wack,
+
+    // Bank side
+    input logic req_valid,
+    input logic req_ready,
+    input req_t req,
+    input logic [NUM_BANKS-1:0] rsp_valid,
+    input rsp_t [NUM_BANKS-1:0] rsp,
+
+    // Holds and snoop announce
+    input logic [READ_SLOTS+WRITE_BUFS-1:0] hold_valid,
+    input line_addr_t [READ_SLOTS+WRITE_BUFS-1:0] hold_line,
+    input logic snoop_valid,
+    input line_addr_t snoop_line,
+
+    // Entries allocated by the handshakes
+    input slot_idx_t rd_alloc_slot,
+    input slot_idx_t wr_alloc_buf
+);
+
+  localparam int unsigned HOLD_ENTRIES = READ_SLOTS + WRITE_BUFS;
+  localparam int unsigned IDS = 2 ** ACE_ID_W;
+  localparam int unsigned BUF_BITS = $clog2(WRITE_BUFS);
+
+  logic ar_fire;
+  logic r_fire;
+  logic aw_fire;
+  logic b_fire;
+
+  assign ar_fire = arvalid && arready;
+  assign r_fire  = rvalid && rready;
+  assign aw_fire = awvalid && awready;
+  assign b_fire  = bvalid && bready;
+
+  // Handshake stability
+  r_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) rvalid && !rready |=> rvalid && $stable(
+      rid
+  ) && $stable(
+      rdata
+  ) && $stable(
+      rresp
+  ) && $stable(
+      rlast
+  ))
+  else $error("port %0d: R changed before its handshake", PORT_ID);
+
+  b_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) bvalid && !bready |=> bvalid && $stable(
+      bid
+  ) && $stable(
+      bresp
+  ))
+  else $error("port %0d: B changed before its handshake", PORT_ID);
+
+  req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_valid && !req_ready |=> req_valid && $stable(
+      req
+  ))
+  else $error("port %0d: bank request changed before it was taken", PORT_ID);
+
+  // Nothing accepted before the banks have initialised
+  closed_until_init :
+  assert property (@(posedge clk) !init_done |-> !arready && !awready && !wready)
+  else $error("port %0d: ready before init_done", PORT_ID);
+
+  quiet_after_reset :
+  assert property (@(posedge clk) !rst_n |=> !rvalid && !bvalid && !req_valid)
+  else $error("port %0d: valid in the cycle after reset", PORT_ID);
+
+  // R bursts are never interleaved
+  logic in_burst_q;
+  logic [ACE_ID_W-1:0] burst_id_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_burst_q <= 1'b0;
+      burst_id_q <= '0;
+    end else if (rvalid) begin
+      in_burst_q <= !(r_fire && rlast);
+      burst_id_q <= rid;
+    end
+  end
+
+  r_no_interleave :
+  assert property (@(posedge clk) disable iff (!rst_n) in_burst_q && rvalid |-> rid == burst_id_q)
+  else $error("port %0d: R burst interleaved", PORT_ID);
+
+  // Per-ID order. A read slot's hold rises in the cycle after its first beat is
+  // presented, which tells us which slot the burst belongs to.
+  int unsigned ar_issued_q[IDS];
+  int unsigned r_done_q[IDS];
+  int unsigned aw_issued_q[IDS];
+  int unsigned b_done_q[IDS];
+  logic [READ_SLOTS-1:0][ACE_ID_W-1:0] slot_id_q;
+  int unsigned slot_seq_q[READ_SLOTS];
+  logic [READ_SLOTS-1:0] slot_open_q;
+  logic [READ_SLOTS-1:0] slot_started_q;
+  int unsigned slot_age_q[READ_SLOTS];
+  logic [WRITE_BUFS-1:0][ACE_ID_W-1:0] buf_id_q;
+  int unsigned buf_seq_q[WRITE_BUFS];
+  logic r_first_q;
+  logic [ACE_ID_W-1:0] r_first_id_q;
+  int unsigned r_first_seq_q;
+  logic b_first_q;
+  logic [ACE_ID_W-1:0] b_first_id_q;
+  int unsigned b_first_seq_q;
+  logic b_presented_q;
+  logic [HOLD_ENTRIES-1:0] hold_valid_q;
+  logic snoop_valid_q;
+  line_addr_t snoop_line_q;
+  int unsigned rack_owed_q;
+  int unsigned wack_owed_q;
+
+  logic r_first;
+  logic b_first;
+
+  assign r_first = rvalid && !in_burst_q;
+  assign b_first = bvalid && !b_presented_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < IDS; i++) begin
+        ar_issued_q[i] <= 0;
+        r_done_q[i] <= 0;
+        aw_issued_q[i] <= 0;
+        b_done_q[i] <= 0;
+      end
+      slot_open_q <= '0;
+      slot_started_q <= '0;
+      r_first_q <= 1'b0;
+      b_first_q <= 1'b0;
+      b_presented_q <= 1'b0;
+      hold_valid_q <= '0;
+      snoop_valid_q <= 1'b0;
+      rack_owed_q <= 0;
+      wack_owed_q <= 0;
+    end else begin
+      hold_valid_q  <= hold_valid;
+      snoop_valid_q <= snoop_valid;
+      snoop_line_q  <= snoop_line;
+
+      if (ar_fire) begin
+        ar_issued_q[arid] <= ar_issued_q[arid] + 1;
+        slot_id_q[rd_alloc_slot] <= arid;
+        slot_seq_q[rd_alloc_slot] <= ar_issued_q[arid];
+        slot_open_q[rd_alloc_slot] <= 1'b1;
+        slot_started_q[rd_alloc_slot] <= 1'b0;
+        slot_age_q[rd_alloc_slot] <= 0;
+      end
+      for (int s = 0; s < READ_SLOTS; s++) begin
+        if (slot_open_q[s] && !slot_started_q[s] && !(ar_fire && rd_alloc_slot == slot_idx_t'(s))) begin
+          slot_age_q[s] <= slot_age_q[s] + 1;
+        end
+      end
+      if (r_fire && rlast) begin
+        r_done_q[rid] <= r_done_q[rid] + 1;
+        rack_owed_q   <= rack_owed_q + 1 - (rack ? 1 : 0);
+      end else if (rack) begin
+        rack_owed_q <= rack_owed_q - 1;
+      end
+
+      r_first_q <= r_first;
+      if (r_first) begin
+        r_first_id_q  <= rid;
+        r_first_seq_q <= r_done_q[rid];
+      end
+
+      if (aw_fire) begin
+        assert (int'(wr_alloc_buf) < WRITE_BUFS && int'(rd_alloc_slot) < READ_SLOTS)
+        else $error("port %0d: entry index out of range", PORT_ID);
+        aw_issued_q[awid] <= aw_issued_q[awid] + 1;
+        buf_id_q[wr_alloc_buf[BUF_BITS-1:0]] <= awid;
+        buf_seq_q[wr_alloc_buf[BUF_BITS-1:0]] <= aw_issued_q[awid];
+      end
+      if (b_fire) begin
+        b_done_q[bid] <= b_done_q[bid] + 1;
+        wack_owed_q   <= wack_owed_q + 1 - (wack ? 1 : 0);
+      end else if (wack) begin
+        wack_owed_q <= wack_owed_q - 1;
+      end
+      b_presented_q <= bvalid && !bready;
+      b_first_q <= b_first;
+      if (b_first) begin
+        b_first_id_q  <= bid;
+        b_first_seq_q <= b_done_q[bid];
+      end
+
+      for (int s = 0; s < READ_SLOTS; s++) begin
+        if (hold_valid[s] && !hold_valid_q[s]) slot_started_q[s] <= 1'b1;
+      end
+    end
+  end
+
+  // Checks made in the cycle after a first beat or a B was presented
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      int unsigned rising;
+
+      rising = 0;
+      for (int s = 0; s < READ_SLOTS; s++) begin
+        if (hold_valid[s] && !hold_valid_q[s]) begin
+          rising++;
+          assert (slot_open_q[s] && !slot_started_q[s])
+          else $error("port %0d: read slot %0d started a second burst", PORT_ID, s);
+          assert (slot_id_q[s] == r_first_id_q && slot_seq_q[s] == r_first_seq_q)
+          else
+            $error(
+                "port %0d: R for ID %0h out of AR order (slot %0d is AR %0d, expected AR %0d)",
+                PORT_ID,
+                slot_id_q[s],
+                s,
+                slot_seq_q[s],
+                r_first_seq_q
+            );
+        end
+      end
+      assert (rising == (r_first_q ? 1 : 0))
+      else $error("port %0d: %0d read holds rose for %0d first beats", PORT_ID, rising, r_first_q);
+
+      rising = 0;
+      for (int b = 0; b < WRITE_BUFS; b++) begin
+        if (hold_valid[READ_SLOTS+b] && !hold_valid_q[READ_SLOTS+b]) begin
+          rising++;
+          assert (buf_id_q[b] == b_first_id_q && buf_seq_q[b] == b_first_seq_q)
+          else $error("port %0d: B for ID %0h out of AW order", PORT_ID, buf_id_q[b]);
+        end
+      end
+      assert (rising == (b_first_q ? 1 : 0))
+      else $error("port %0d: %0d write holds rose for %0d first B", PORT_ID, rising, b_first_q);
+
+      // No response starts on a line while the snoop port announces it
+      for (int e = 0; e < HOLD_ENTRIES; e++) begin
+        if (hold_valid[e] && !hold_valid_q[e]) begin
+          assert (!(snoop_valid_q && snoop_line_q == hold_line[e]))
+          else $error("port %0d: response started on announced line %0h", PORT_ID, hold_line[e]);
+        end
+      end
+
+      for (int s = 0; s < READ_SLOTS; s++) begin
+        assert (slot_age_q[s] < RESPONSE_BOUND)
+        else
+          $error(
+              "port %0d: read slot %0d got no response in %0d cycles", PORT_ID, s, RESPONSE_BOUND
+          );
+      end
+    end
+  end
+
+  // Never more R bursts than ARs, and RACK/WACK only when owed
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      if (r_fire && rlast) begin
+        assert (r_done_q[rid] < ar_issued_q[rid])
+        else $error("port %0d: more R bursts than ARs for ID %0h", PORT_ID, rid);
+      end
+      if (b_fire) begin
+        assert (b_done_q[bid] < aw_issued_q[bid])
+        else $error("port %0d: more B than AWs for ID %0h", PORT_ID, bid);
+      end
+      if (rack) begin
+        assert (rack_owed_q != 0 || (r_fire && rlast))
+        else $error("port %0d: RACK with no read to acknowledge", PORT_ID);
+      end
+      if (wack) begin
+        assert (wack_owed_q != 0 || b_fire)
+        else $error("port %0d: WACK with no write to acknowledge", PORT_ID);
+      end
+    end
+  end
+
+  // At most one request per line at the banks; a NACKed request stays there
+  localparam int unsigned KEYS = READ_SLOTS + WRITE_BUFS;
+
+  logic [KEYS-1:0] at_bank_q;
+  line_addr_t [KEYS-1:0] at_bank_line_q;
+  int unsigned req_key;
+
+  always_comb begin
+    req_key = op_is_write(req.op) ? READ_SLOTS + int'(req.slot) : int'(req.slot);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      at_bank_q <= '0;
+    end else begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (rsp_valid[b] && rsp[b].kind != RSP_NACK) begin
+          at_bank_q[rsp[b].is_write?READ_SLOTS+int'(rsp[b].slot) : int'(rsp[b].slot)] <= 1'b0;
+        end
+      end
+      if (req_valid && req_ready) begin
+        for (int k = 0; k < KEYS; k++) begin
+          assert (k == req_key || !(at_bank_q[k] && at_bank_line_q[k] == addr_line(req.addr)))
+          else
+            $error(
+                "port %0d: second request for line %0h at the banks", PORT_ID, addr_line(req.addr)
+            );
+        end
+        assert (at_bank_q[req_key] == req.replay)
+        else $error("port %0d: entry %0d sent with replay %0b", PORT_ID, req_key, req.replay);
+        assert (req.bank == addr_bank(req.addr))
+        else $error("port %0d: request steered to the wrong bank", PORT_ID);
+        at_bank_q[req_key] <= 1'b1;
+        at_bank_line_q[req_key] <= addr_line(req.addr);
+      end
+    end
+  end
+
+endmodule
+
+bind fl2_ingress fl2_ingress_sva #(
+    .PORT_ID(PORT_ID)
+) u_ingress_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .init_done(init_done),
+    .arvalid(ace.arvalid),
+    .arready(ace.arready),
+    .arid(ace.arid),
+    .rvalid(ace.rvalid),
+    .rready(ace.rready),
+    .rid(ace.rid),
+    .rdata(ace.rdata),
+    .rresp(ace.rresp),
+    .rlast(ace.rlast),
+    .rack(ace.rack),
+    .awvalid(ace.awvalid),
+    .awready(ace.awready),
+    .awid(ace.awid),
+    .wready(ace.wready),
+    .bvalid(ace.bvalid),
+    .bready(ace.bready),
+    .bid(ace.bid),
+    .bresp(ace.bresp),
+    .wack(ace.wack),
+    .req_valid(req.valid),
+    .req_ready(req.ready),
+    .req(req.req),
+    .rsp_valid(rsp.valid),
+    .rsp(rsp.rsp),
+    .hold_valid(hold.hold_valid),
+    .hold_line(hold.hold_line),
+    .snoop_valid(hold.snoop_valid),
+    .snoop_line(hold.snoop_line),
+    .rd_alloc_slot(rd_alloc_slot),
+    .wr_alloc_buf(wr_alloc_buf)
+);
