@@ -1,0 +1,126 @@
+// Assertions on the AXI4 master, bound into fl2_axi_master
+module fl2_axi_master_sva
+  import fl2_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic arvalid,
+    input logic arready,
+    input logic [MEM_ID_W-1:0] arid,
+    input logic [ADDR_W-1:0] araddr,
+    input logic [7:0] arlen,
+    input logic [2:0] arsize,
+    input logic [1:0] arburst,
+    input logic awvalid,
+    input logic awready,
+    input logic [MEM_ID_W-1:0] awid,
+    input logic [ADDR_W-1:0] awaddr,
+    input logic [7:0] awlen,
+    input logic [2:0] awsize,
+    input logic [1:0] awburst,
+    input logic wvalid,
+    input logic wready,
+    input beat_data_t wdata,
+    input logic [BEAT_BYTES-1:0] wstrb,
+    input logic wlast,
+    input logic [NUM_BANKS-1:0] bank_ar_ready,
+    input logic [NUM_BANKS-1:0] bank_aw_ready,
+    input logic [NUM_BANKS-1:0] bank_w_ready,
+    input logic [NUM_BANKS-1:0] bank_r_valid,
+    input logic [NUM_BANKS-1:0] bank_b_valid
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // No valid out of reset
+  assert property (disable iff (1'b0) !rst_n |=> !arvalid && !awvalid && !wvalid)
+  else $error("AXI valid asserted right after a reset cycle");
+
+  // Valid and payload hold until the handshake
+  assert property (arvalid && !arready |=> arvalid && $stable(
+      {arid, araddr, arlen, arsize, arburst}
+  ))
+  else $error("AR changed before its handshake");
+
+  assert property (awvalid && !awready |=> awvalid && $stable(
+      {awid, awaddr, awlen, awsize, awburst}
+  ))
+  else $error("AW changed before its handshake");
+
+  assert property (wvalid && !wready |=> wvalid && $stable({wdata, wstrb, wlast}))
+  else $error("W changed before its handshake");
+
+  // Full lines with full strobes
+  assert property (arvalid |-> arlen == 8'(BEATS_PER_LINE - 1) && araddr[OFFSET_W-1:0] == '0)
+  else $error("AR is not one full line");
+
+  assert property (awvalid |-> awlen == 8'(BEATS_PER_LINE - 1) && awaddr[OFFSET_W-1:0] == '0)
+  else $error("AW is not one full line");
+
+  assert property (wvalid |-> wstrb == '1)
+  else $error("W strobes not full");
+
+  // Four W beats per AW, and W runs at most one burst ahead of AW
+  logic [BEAT_IDX_W-1:0] w_beat;
+  int unsigned aw_count;
+  int unsigned w_burst_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      w_beat <= '0;
+      aw_count <= 0;
+      w_burst_count <= 0;
+    end else begin
+      if (wvalid && wready) begin
+        w_beat <= wlast ? '0 : w_beat + 1'b1;
+        if (wlast) w_burst_count <= w_burst_count + 1;
+      end
+      if (awvalid && awready) aw_count <= aw_count + 1;
+    end
+  end
+
+  assert property (wvalid && wready |-> wlast == (w_beat == BEAT_IDX_W'(BEATS_PER_LINE - 1)))
+  else $error("W burst of the wrong length");
+
+  assert property (w_burst_count <= aw_count + 1)
+  else $error("more W bursts than AW requests");
+
+  // At most one bank served per channel and cycle
+  assert property ($onehot0(bank_ar_ready) && $onehot0(bank_aw_ready) && $onehot0(bank_w_ready))
+  else $error("two banks granted on one channel");
+
+  assert property ($onehot0(bank_r_valid) && $onehot0(bank_b_valid))
+  else $error("a response routed to two banks");
+
+endmodule
+
+bind fl2_axi_master fl2_axi_master_sva u_axi_master_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .arvalid(axi.arvalid),
+    .arready(axi.arready),
+    .arid(axi.arid),
+    .araddr(axi.araddr),
+    .arlen(axi.arlen),
+    .arsize(axi.arsize),
+    .arburst(axi.arburst),
+    .awvalid(axi.awvalid),
+    .awready(axi.awready),
+    .awid(axi.awid),
+    .awaddr(axi.awaddr),
+    .awlen(axi.awlen),
+    .awsize(axi.awsize),
+    .awburst(axi.awburst),
+    .wvalid(axi.wvalid),
+    .wready(axi.wready),
+    .wdata(axi.wdata),
+    .wstrb(axi.wstrb),
+    .wlast(axi.wlast),
+    .bank_ar_ready(banks.ar_ready),
+    .bank_aw_ready(banks.aw_ready),
+    .bank_w_ready(banks.w_ready),
+    .bank_r_valid(banks.r_valid),
+    .bank_b_valid(banks.b_valid)
+);
