@@ -1,9 +1,9 @@
-// APB4 register block
+// APB4 register block with the mask commit and the interrupt outputs
 //
-// A zero-wait-state APB4 slave holding the identification, status, allocation mask and
-// interrupt registers. A commit is validated when it is written, waits for every bank
-// to finish initialising, and is then broadcast as one pulse; it completes when every
-// bank reports that no reservation made under the old masks is left.
+// Every access after the first cycle out of reset completes with no wait state, and
+// read data is registered in the setup phase. A commit is checked when it is written, takes a copy
+// of the shadow masks, waits for tag initialisation if it has to, and then sends one
+// commit pulse to every bank. The copy becomes MASK_ACTIVE once every bank is done.
 module fl2_regs
   import fl2_pkg::*;
 (
@@ -17,191 +17,244 @@ module fl2_regs
     output logic irq_maint
 );
 
-  // Register offsets
-  localparam logic [APB_ADDR_W-1:0] ADDR_ID = 12'h000;
-  localparam logic [APB_ADDR_W-1:0] ADDR_BUILD = 12'h004;
-  localparam logic [APB_ADDR_W-1:0] ADDR_STATUS = 12'h008;
-  localparam logic [APB_ADDR_W-1:0] ADDR_MASK_SHADOW = 12'h010;
-  localparam logic [APB_ADDR_W-1:0] ADDR_MASK_ACTIVE = 12'h020;
-  localparam logic [APB_ADDR_W-1:0] ADDR_COMMIT = 12'h030;
-  localparam logic [APB_ADDR_W-1:0] ADDR_COMMIT_STATUS = 12'h034;
-  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 12'h040;
-  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_ENABLE = 12'h044;
-  localparam int unsigned MAX_CORES = 4;
-  localparam int unsigned IRQ_W = 10;
+  typedef logic [APB_DATA_W-1:0] reg_data_t;
+  typedef logic [APB_ADDR_W-1:0] reg_addr_t;
 
-  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h464C_3201;
-  localparam logic [APB_DATA_W-1:0] BUILD_VALUE = {
+  // Register map
+  localparam reg_addr_t ADDR_ID = 12'h000;
+  localparam reg_addr_t ADDR_BUILD = 12'h004;
+  localparam reg_addr_t ADDR_STATUS = 12'h008;
+  localparam reg_addr_t ADDR_MASK_SHADOW = 12'h010;
+  localparam reg_addr_t ADDR_MASK_ACTIVE = 12'h020;
+  localparam reg_addr_t ADDR_COMMIT = 12'h030;
+  localparam reg_addr_t ADDR_COMMIT_STATUS = 12'h034;
+  localparam reg_addr_t ADDR_IRQ_STATUS = 12'h040;
+  localparam reg_addr_t ADDR_IRQ_ENABLE = 12'h044;
+
+  localparam reg_data_t ID_VALUE = 32'h464C_3201;
+  localparam reg_data_t BUILD_VALUE = {
     8'(SETS_PER_BANK), 8'(NUM_MSHRS), 4'(NUM_BANKS), 4'(NUM_CORES), 8'(NUM_WAYS)
   };
 
   // Interrupt causes
+  localparam int unsigned IRQ_W = 10;
   localparam int unsigned IRQ_CORRECTED = 0;
   localparam int unsigned IRQ_UNCORRECTABLE = 1;
   localparam int unsigned IRQ_FATAL = 2;
   localparam int unsigned IRQ_UNSUPPORTED = 3;
   localparam int unsigned IRQ_COMMIT_DONE = 4;
   localparam int unsigned IRQ_COMMIT_REJECTED = 5;
+  localparam int unsigned IRQ_MAINT_LOW = 4;
+  localparam int unsigned IRQ_MAINT_HIGH = 9;
+
+  // Field positions
+  localparam int unsigned STATUS_INIT_DONE = 0;
+  localparam int unsigned STATUS_COMMIT_BUSY = 1;
+  localparam int unsigned COMMIT_GO = 0;
+  localparam int unsigned COMMIT_BUSY = 0;
+  localparam int unsigned COMMIT_DONE = 1;
+  localparam int unsigned COMMIT_REJECTED = 2;
 
   typedef enum logic [1:0] {
     COMMIT_IDLE,
     COMMIT_WAIT_INIT,
-    COMMIT_ISSUE,
+    COMMIT_PULSE,
     COMMIT_WAIT_BANKS
   } commit_state_e;
 
-  way_mask_t [NUM_CORES-1:0] mask_shadow;
-  way_mask_t [NUM_CORES-1:0] mask_active;
-  way_mask_t [NUM_CORES-1:0] mask_pending;
-  commit_state_e commit_state;
-  logic commit_done_flag;
-  logic commit_rejected_flag;
-  logic [IRQ_W-1:0] irq_status;
-  logic [IRQ_W-1:0] irq_enable;
-  logic all_init_done;
-  logic all_commit_done;
-
-  logic apb_write;
-  logic apb_read;
-  logic [APB_ADDR_W-1:0] offset;
-  // Only the low half of a write reaches a register in this build
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [APB_DATA_W-1:0] write_data;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [APB_DATA_W-1:0] read_data;
-  logic commit_write;
-  logic commit_valid;
-  logic commit_finish;
-  logic [IRQ_W-1:0] irq_set;
-  logic [IRQ_W-1:0] irq_clear;
-
-  assign all_init_done = &cfg.init_done;
-  assign all_commit_done = &cfg.commit_done;
-
-  // APB access, no wait states
-  assign apb_write = apb.psel && apb.penable && apb.pwrite;
-  assign apb_read = apb.psel && !apb.pwrite;
-  assign offset = {apb.paddr[APB_ADDR_W-1:2], 2'b00};
-  assign apb.pready = 1'b1;
-  assign apb.pslverr = 1'b0;
-
-  always_comb begin
-    for (int unsigned lane = 0; lane < APB_DATA_W / 8; lane++) begin
-      write_data[lane*8+:8] = apb.pstrb[lane] ? apb.pwdata[lane*8+:8] : 8'h00;
-    end
-  end
-
-  // Commit validation
-  always_comb begin
-    commit_valid = 1'b1;
-    for (int unsigned core = 0; core < NUM_CORES; core++) begin
-      if (mask_shadow[core] == '0) commit_valid = 1'b0;
-    end
-  end
-
-  assign commit_write  = apb_write && (offset == ADDR_COMMIT) && write_data[0];
-  assign commit_finish = (commit_state == COMMIT_WAIT_BANKS) && all_commit_done;
+  // APB phases, with PREADY low until the first cycle after reset has passed
+  logic ready;
+  logic setup;
+  logic write;
+  reg_addr_t word_addr;
+  reg_data_t byte_mask;
+  reg_data_t write_bits;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      commit_state <= COMMIT_IDLE;
+      ready <= 1'b0;
+    end else begin
+      ready <= 1'b1;
+    end
+  end
+
+  assign setup = apb.psel && (!apb.penable || !ready);
+  assign write = apb.psel && apb.penable && apb.pwrite && ready;
+  assign word_addr = {apb.paddr[APB_ADDR_W-1:2], 2'b00};
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < APB_DATA_W / 8; lane++) begin
+      byte_mask[lane*8+:8] = {8{apb.pstrb[lane]}};
+    end
+  end
+
+  assign write_bits = apb.pwdata & byte_mask;
+
+  function automatic logic mask_slot(reg_addr_t addr, reg_addr_t base, int unsigned core);
+    return addr == base + reg_addr_t'(4 * core);
+  endfunction
+
+  // Shadow masks
+  way_mask_t [NUM_CORES-1:0] mask_shadow;
+  way_mask_t [NUM_CORES-1:0] mask_pending;
+  way_mask_t [NUM_CORES-1:0] mask_active;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mask_shadow <= '1;
+    end else if (write) begin
       for (int unsigned core = 0; core < NUM_CORES; core++) begin
-        mask_pending[core] <= '1;
+        if (mask_slot(word_addr, ADDR_MASK_SHADOW, core)) begin
+          mask_shadow[core] <= (mask_shadow[core] & ~byte_mask[NUM_WAYS-1:0])
+              | write_bits[NUM_WAYS-1:0];
+        end
       end
+    end
+  end
+
+  // Commit
+  commit_state_e commit_state;
+  logic commit_write;
+  logic masks_usable;
+  logic commit_accept;
+  logic commit_reject;
+  logic commit_finish;
+  logic commit_done;
+  logic commit_rejected;
+  logic init_done;
+
+  assign init_done = &cfg.init_done;
+  assign commit_write = write && word_addr == ADDR_COMMIT && write_bits[COMMIT_GO];
+
+  always_comb begin
+    masks_usable = 1'b1;
+    for (int unsigned core = 0; core < NUM_CORES; core++) begin
+      if (mask_shadow[core] == '0) masks_usable = 1'b0;
+    end
+  end
+
+  assign commit_accept = commit_write && commit_state == COMMIT_IDLE && masks_usable;
+  assign commit_reject = commit_write && !commit_accept;
+  assign commit_finish = commit_state == COMMIT_WAIT_BANKS && &cfg.commit_done;
+
+  // Banks clear commit_done on the pulse, so it is only looked at from the next cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      commit_state <= COMMIT_IDLE;
+      mask_pending <= '1;
+      mask_active  <= '1;
     end else begin
       unique case (commit_state)
         COMMIT_IDLE: begin
-          if (commit_write && commit_valid) begin
+          if (commit_accept) begin
             mask_pending <= mask_shadow;
-            commit_state <= all_init_done ? COMMIT_ISSUE : COMMIT_WAIT_INIT;
+            commit_state <= init_done ? COMMIT_PULSE : COMMIT_WAIT_INIT;
           end
         end
         COMMIT_WAIT_INIT: begin
-          if (all_init_done) commit_state <= COMMIT_ISSUE;
+          if (init_done) commit_state <= COMMIT_PULSE;
         end
-        COMMIT_ISSUE: begin
+        COMMIT_PULSE: begin
           commit_state <= COMMIT_WAIT_BANKS;
         end
         COMMIT_WAIT_BANKS: begin
-          if (all_commit_done) commit_state <= COMMIT_IDLE;
+          if (commit_finish) begin
+            mask_active  <= mask_pending;
+            commit_state <= COMMIT_IDLE;
+          end
         end
         default: commit_state <= COMMIT_IDLE;
       endcase
     end
   end
 
-  assign cfg.commit = commit_state == COMMIT_ISSUE;
+  assign cfg.commit = commit_state == COMMIT_PULSE;
   assign cfg.mask_next = mask_pending;
 
-  // Registers
-  always_comb begin
-    irq_set = '0;
-    irq_set[IRQ_COMMIT_DONE] = commit_finish;
-    irq_set[IRQ_COMMIT_REJECTED] = commit_write && (!commit_valid || commit_state != COMMIT_IDLE);
-  end
+  // Commit status, cleared by software or by the next accepted commit
+  logic status_write;
 
-  assign irq_clear = (apb_write && offset == ADDR_IRQ_STATUS) ? write_data[IRQ_W-1:0] : '0;
+  assign status_write = write && word_addr == ADDR_COMMIT_STATUS;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int unsigned core = 0; core < NUM_CORES; core++) begin
-        mask_shadow[core] <= '1;
-        mask_active[core] <= '1;
-      end
-      commit_done_flag <= 1'b0;
-      commit_rejected_flag <= 1'b0;
-      irq_status <= '0;
-      irq_enable <= '0;
+      commit_done <= 1'b0;
+      commit_rejected <= 1'b0;
     end else begin
-      if (apb_write) begin
-        for (int unsigned core = 0; core < NUM_CORES; core++) begin
-          if (offset == ADDR_MASK_SHADOW + APB_ADDR_W'(4 * core)) begin
-            mask_shadow[core] <= write_data[NUM_WAYS-1:0];
-          end
-        end
-        if (offset == ADDR_IRQ_ENABLE) irq_enable <= write_data[IRQ_W-1:0];
+      if (commit_accept || (status_write && write_bits[COMMIT_DONE])) begin
+        commit_done <= 1'b0;
+      end else if (commit_finish) begin
+        commit_done <= 1'b1;
       end
-
-      if (commit_finish) begin
-        mask_active <= mask_pending;
+      if (commit_accept || (status_write && write_bits[COMMIT_REJECTED])) begin
+        commit_rejected <= 1'b0;
       end
-
-      if (commit_finish) begin
-        commit_done_flag <= 1'b1;
-      end else if (apb_write && offset == ADDR_COMMIT_STATUS && write_data[1]) begin
-        commit_done_flag <= 1'b0;
+      if (commit_reject) begin
+        commit_rejected <= 1'b1;
       end
-
-      if (irq_set[IRQ_COMMIT_REJECTED]) begin
-        commit_rejected_flag <= 1'b1;
-      end else if (apb_write && offset == ADDR_COMMIT_STATUS && write_data[2]) begin
-        commit_rejected_flag <= 1'b0;
-      end
-
-      irq_status <= (irq_status & ~irq_clear) | irq_set;
     end
   end
 
-  // Read mux
+  // Interrupts
+  logic [IRQ_W-1:0] irq_status;
+  logic [IRQ_W-1:0] irq_enable;
+  logic [IRQ_W-1:0] irq_set;
+  logic [IRQ_W-1:0] irq_active;
+
+  always_comb begin
+    irq_set = '0;
+    irq_set[IRQ_COMMIT_DONE] = commit_finish;
+    irq_set[IRQ_COMMIT_REJECTED] = commit_reject;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      irq_status <= '0;
+      irq_enable <= '0;
+    end else begin
+      if (write && word_addr == ADDR_IRQ_STATUS) begin
+        irq_status <= (irq_status & ~write_bits[IRQ_W-1:0]) | irq_set;
+      end else begin
+        irq_status <= irq_status | irq_set;
+      end
+      if (write && word_addr == ADDR_IRQ_ENABLE) begin
+        irq_enable <= (irq_enable & ~byte_mask[IRQ_W-1:0]) | write_bits[IRQ_W-1:0];
+      end
+    end
+  end
+
+  assign irq_active = irq_status & irq_enable;
+  assign irq_corrected = irq_active[IRQ_CORRECTED];
+  assign irq_uncorrectable = irq_active[IRQ_UNCORRECTABLE] || irq_active[IRQ_UNSUPPORTED];
+  assign irq_fatal = irq_active[IRQ_FATAL];
+  assign irq_maint = |irq_active[IRQ_MAINT_HIGH:IRQ_MAINT_LOW];
+
+  // Read data, registered in the setup phase and again while PREADY is low
+  reg_data_t read_data;
+  reg_data_t prdata;
+
   always_comb begin
     read_data = '0;
-    unique case (offset)
+    unique case (word_addr)
       ADDR_ID: read_data = ID_VALUE;
       ADDR_BUILD: read_data = BUILD_VALUE;
-      ADDR_STATUS: read_data = APB_DATA_W'({commit_state != COMMIT_IDLE, all_init_done});
+      ADDR_STATUS: begin
+        read_data[STATUS_INIT_DONE]   = init_done;
+        read_data[STATUS_COMMIT_BUSY] = commit_state != COMMIT_IDLE;
+      end
       ADDR_COMMIT_STATUS: begin
-        read_data = APB_DATA_W'({
-          commit_rejected_flag, commit_done_flag, commit_state != COMMIT_IDLE
-        });
+        read_data[COMMIT_BUSY] = commit_state != COMMIT_IDLE;
+        read_data[COMMIT_DONE] = commit_done;
+        read_data[COMMIT_REJECTED] = commit_rejected;
       end
       ADDR_IRQ_STATUS: read_data = APB_DATA_W'(irq_status);
       ADDR_IRQ_ENABLE: read_data = APB_DATA_W'(irq_enable);
       default: begin
-        for (int unsigned core = 0; core < MAX_CORES; core++) begin
-          if (core < NUM_CORES && offset == ADDR_MASK_SHADOW + APB_ADDR_W'(4 * core)) begin
+        for (int unsigned core = 0; core < NUM_CORES; core++) begin
+          if (mask_slot(word_addr, ADDR_MASK_SHADOW, core)) begin
             read_data = APB_DATA_W'(mask_shadow[core]);
           end
-          if (core < NUM_CORES && offset == ADDR_MASK_ACTIVE + APB_ADDR_W'(4 * core)) begin
+          if (mask_slot(word_addr, ADDR_MASK_ACTIVE, core)) begin
             read_data = APB_DATA_W'(mask_active[core]);
           end
         end
@@ -209,13 +262,16 @@ module fl2_regs
     endcase
   end
 
-  assign apb.prdata = apb_read ? read_data : '0;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prdata <= '0;
+    end else if (setup) begin
+      prdata <= read_data;
+    end
+  end
 
-  // Interrupt outputs
-  assign irq_corrected = irq_status[IRQ_CORRECTED] && irq_enable[IRQ_CORRECTED];
-  assign irq_uncorrectable = |(irq_status & irq_enable & ((IRQ_W'(1) << IRQ_UNCORRECTABLE)
-      | (IRQ_W'(1) << IRQ_UNSUPPORTED)));
-  assign irq_fatal = irq_status[IRQ_FATAL] && irq_enable[IRQ_FATAL];
-  assign irq_maint = |(irq_status[IRQ_W-1:IRQ_COMMIT_DONE] & irq_enable[IRQ_W-1:IRQ_COMMIT_DONE]);
+  assign apb.prdata  = prdata;
+  assign apb.pready  = ready;
+  assign apb.pslverr = 1'b0;
 
 endmodule

@@ -1,1 +1,2 @@
 // regs assertion checkers, bound from the testbench
+fl2_regs_sva.sv
