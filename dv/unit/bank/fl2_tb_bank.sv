@@ -339,15 +339,17 @@ module fl2_tb_bank;
     wait_done(second);
     if (third >= 0) wait_done(third);
     // A merged read may be NACKed and woken, but it is served by the one fill
-    expect_true(count_of(model.ar_count, line) == 1,
-                $sformatf("merged misses read memory %0d times", count_of(model.ar_count, line)));
-    expect_true(model.requests[second].answered <= model.requests[first].answered + 16,
-                $sformatf("second ReadShared answered %0d cycles after the fill",
-                          model.requests[second].answered - model.requests[first].answered));
+    expect_true(count_of(model.ar_count, line) == 1, $sformatf(
+                "merged misses read memory %0d times", count_of(model.ar_count, line)));
+    expect_true(model.requests[second].answered <= model.requests[first].answered + 16, $sformatf(
+                "second ReadShared answered %0d cycles after the fill",
+                model.requests[second].answered - model.requests[first].answered
+                ));
     if (third >= 0) begin
-      expect_true(model.requests[third].answered <= model.requests[first].answered + 16,
-                  $sformatf("ReadNoSnoop answered %0d cycles after the fill",
-                            model.requests[third].answered - model.requests[first].answered));
+      expect_true(model.requests[third].answered <= model.requests[first].answered + 16, $sformatf(
+                  "ReadNoSnoop answered %0d cycles after the fill",
+                  model.requests[third].answered - model.requests[first].answered
+                  ));
     end
   endtask
 

@@ -106,10 +106,7 @@ package fl2_tb_bank_model_pkg;
     longint last_ar[line_addr_t];
     longint last_aw[line_addr_t];
     longint failed_fill[line_addr_t];
-    bit mergeable_fill[line_addr_t];
-    bit fill_mergeable[int];
-    int failed_owner[line_addr_t];
-    int fill_owner[int];
+    bit may_fail[int];
     bit fill_error[int];
     core_mask_t alloc_cores[line_addr_t];
     longint alloc_start[line_addr_t];
@@ -227,21 +224,12 @@ package fl2_tb_bank_model_pkg;
     // A response is right if it equals any value the line held while it was in flight
     function bit shadow_accepts(line_addr_t line, line_data_t value, longint from, longint through);
       longint entry_end;
-      bit adopt;
       shadow_touch(line);
-      adopt = 1'b0;
       foreach (shadow[line][index]) begin
         entry_end = (index + 1 < shadow[line].size()) ? shadow[line][index+1].from : FOREVER;
         if (shadow[line][index].from <= through && entry_end >= from) begin
-          if (!shadow[line][index].known) adopt = 1'b1;
-          else if (shadow[line][index].value == value) return 1'b1;
+          if (!shadow[line][index].known || shadow[line][index].value == value) return 1'b1;
         end
-      end
-
-      // After MakeInvalid the line takes whatever memory held, and the first read fixes it
-      if (adopt) begin
-        if (!shadow_current(line).known) shadow_push(line, value, 1'b1);
-        return 1'b1;
       end
       return 1'b0;
     endfunction
@@ -683,14 +671,8 @@ package fl2_tb_bank_model_pkg;
                )
                ));
 
-      // Error only after a failed fill of the line while the request was in the bank
-      // A request fails with its own fill or a read fill it merged onto, even when sent again
-      error_allowed = fill_failed_since(request.line, request.granted) ||
-          (failed_owner.exists(request.line) && failed_owner[request.line] == id &&
-           fill_failed_since(request.line, request.first_granted)) ||
-          (request.op inside {OP_READ_SHARED, OP_READ_NOSNOOP} &&
-           fill_failed_since(request.line, request.first_granted) &&
-           mergeable_fill.exists(request.line) && mergeable_fill[request.line]);
+      // Error only after a failed fill of the line that this request started or merged onto
+      error_allowed = fill_failed_since(request.line, request.granted) || may_fail.exists(id);
       if (response.error && !error_allowed) begin
         tb_error($sformatf("%s answered SLVERR without a failed fill", request_text(id)));
       end
@@ -761,6 +743,7 @@ package fl2_tb_bank_model_pkg;
           requests[id].replay = 1'b0;
           requests[id].discards++;
           requests[id].attempts = 0;
+          if (may_fail.exists(id)) may_fail.delete(id);
           requests[id].send_after = cycle + rng.range(1, 8);
           send_queue[core].push_back(id);
           pending_commit_id.delete(index);
@@ -1078,33 +1061,52 @@ package fl2_tb_bank_model_pkg;
     // ---------------------------------------------------------------------------------
     // Memory and configuration monitors
 
+    // The request that started a failed fill is the earliest one granted into it, either
+    // still in the bank or NACKed on the fill's own MSHR. Reads merged onto a read fill
+    // fail with it, other waiters retry.
+    function void mark_failed_fill(line_addr_t line, mshr_idx_t mshr);
+      int owner;
+      owner = -1;
+      foreach (outstanding[id]) begin
+        if (requests[id].line == line && (requests[id].phase == REQ_BANK ||
+            (requests[id].phase == REQ_NACKED && requests[id].nack_mshr == mshr))) begin
+          if (owner < 0 || requests[id].granted < requests[owner].granted) owner = id;
+        end
+      end
+      if (owner < 0) return;
+      may_fail[owner] = 1'b1;
+      if (!(requests[owner].op inside {OP_READ_SHARED, OP_READ_NOSNOOP})) return;
+      foreach (outstanding[id]) begin
+        if (requests[id].line == line && requests[id].phase == REQ_NACKED &&
+            requests[id].nack_mshr == mshr &&
+            requests[id].op inside {OP_READ_SHARED, OP_READ_NOSNOOP}) begin
+          may_fail[id] = 1'b1;
+        end
+      end
+    endfunction
+
     function void observe_memory();
       core_mask_t cores;
       longint start;
-      longint latest;
       if (in.mem_ar_valid && in.mem_ar_ready) begin
         fill_line[int'(in.mem_ar_id)] = in.mem_ar_line;
         fill_error[int'(in.mem_ar_id)] = 1'b0;
-        fill_mergeable[int'(in.mem_ar_id)] = 1'b0;
-        fill_owner[int'(in.mem_ar_id)] = -1;
         ar_count[in.mem_ar_line] = ar_count.exists(in.mem_ar_line) ? ar_count[in.mem_ar_line] + 1 :
             1;
         last_ar[in.mem_ar_line] = cycle;
+
+        // After MakeInvalid the line holds whatever memory returns to its next fill
+        if (!shadow_current(in.mem_ar_line).known) begin
+          shadow_push(in.mem_ar_line, memory_read(in.mem_ar_line), 1'b1);
+        end
         tb_trace(in.mem_ar_line, $sformatf("AR id %0d", in.mem_ar_id));
         cores = '0;
         start = cycle;
-        latest = -1;
         foreach (outstanding[id]) begin
           // A partial write or merge may already have been NACKed by the time its fill goes out
           if (requests[id].line == in.mem_ar_line && requests[id].attempts > 0) begin
             cores[requests[id].port] = 1'b1;
             if (requests[id].first_granted < start) start = requests[id].first_granted;
-            if (requests[id].granted > latest) begin
-              latest = requests[id].granted;
-              fill_owner[int'(in.mem_ar_id)] = id;
-              fill_mergeable[int'(in.mem_ar_id)] = requests[id].op inside {OP_READ_SHARED,
-                                                                           OP_READ_NOSNOOP};
-            end
           end
         end
         if (cores != '0) begin
@@ -1117,8 +1119,7 @@ package fl2_tb_bank_model_pkg;
         if (in.mem_r_resp[1]) fill_error[int'(in.mem_r_id)] = 1'b1;
         if (in.mem_r_last && fill_error[int'(in.mem_r_id)]) begin
           failed_fill[fill_line[int'(in.mem_r_id)]] = cycle;
-          mergeable_fill[fill_line[int'(in.mem_r_id)]] = fill_mergeable[int'(in.mem_r_id)];
-          failed_owner[fill_line[int'(in.mem_r_id)]] = fill_owner[int'(in.mem_r_id)];
+          mark_failed_fill(fill_line[int'(in.mem_r_id)], in.mem_r_id);
         end
       end
       if (in.mem_aw_valid && in.mem_aw_ready) begin
@@ -1475,7 +1476,7 @@ package fl2_tb_bank_model_pkg;
       int unsigned index;
       index = rng.below(pool.size());
       if (private_lines) index = index - index % NUM_CORES + core;
-      return pool[index % pool.size()];
+      return pool[index%pool.size()];
     endfunction
 
     function way_mask_t random_mask();
@@ -1553,8 +1554,7 @@ package fl2_tb_bank_model_pkg;
       alloc_start.delete();
       fill_line.delete();
       fill_error.delete();
-      fill_mergeable.delete();
-      fill_owner.delete();
+      may_fail.delete();
       for (int unsigned port = 0; port < NUM_CORES; port++) begin
         send_queue[port].delete();
         presenting[port] = -1;
