@@ -204,6 +204,7 @@ module fl2_bank
   wb_idx_t d_wb_entry;
   logic d_to_stage;
   logic d_merge;
+  logic d_blend;
   logic d_base_line;
   line_data_t d_data;
   line_strb_t d_strb;
@@ -267,6 +268,7 @@ module fl2_bank
       .d_wb_entry(d_wb_entry),
       .d_to_stage(d_to_stage),
       .d_merge(d_merge),
+      .d_blend(d_blend),
       .d_base_line(d_base_line),
       .d_data(d_data),
       .d_strb(d_strb),
@@ -305,6 +307,7 @@ module fl2_bank
       .d_wb_entry(d_wb_entry),
       .d_to_stage(d_to_stage),
       .d_merge(d_merge),
+      .d_blend(d_blend),
       .d_base_line(d_base_line),
       .d_data(d_data),
       .d_strb(d_strb),
@@ -332,6 +335,7 @@ module fl2_bank
 
   // MSHRs, snoops and write-backs
   logic [NUM_MSHRS-1:0] snoop_done;
+  logic [NUM_MSHRS-1:0] snoop_cr_data;
   snoop_result_t [NUM_MSHRS-1:0] snoop_result;
   lb_write_t lb_write;
   wb_beat_write_t wb_beat;
@@ -361,6 +365,7 @@ module fl2_bank
       .pass_req(pass_req),
       .pass_info(pass_info),
       .cmd(mshr_cmd),
+      .cmd_strb(d_strb),
       .wb_free_idx(wb_free_idx),
       .stage_write(stage_write),
       .stage_write_data(stage_write_data),
@@ -371,6 +376,7 @@ module fl2_bank
       .staging(staging),
       .fill_pending(fill_pending),
       .snoop_done(snoop_done),
+      .snoop_cr_data(snoop_cr_data),
       .snoop_result(snoop_result),
       .lb_write(lb_write),
       .wb_query_line(wb_query_line),
@@ -416,6 +422,7 @@ module fl2_bank
       .wb_copied(wb_copied),
       .wb_port_busy(wb_line_write),
       .done(snoop_done),
+      .cr_data(snoop_cr_data),
       .result(snoop_result),
       .lb_write(lb_write),
       .wb_beat(wb_beat)

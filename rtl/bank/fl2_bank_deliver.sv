@@ -26,6 +26,7 @@ module fl2_bank_deliver
     input wb_idx_t d_wb_entry,
     input logic d_to_stage,
     input logic d_merge,
+    input logic d_blend,
     input logic d_base_line,
     input line_data_t d_data,
     input line_strb_t d_strb,
@@ -67,6 +68,7 @@ module fl2_bank_deliver
   logic p3_rsp_line;
   wb_idx_t p3_wb_entry;
   logic p3_merge;
+  logic p3_blend;
   logic p3_base_line;
   line_data_t p3_data;
   line_strb_t p3_strb;
@@ -100,9 +102,10 @@ module fl2_bank_deliver
       p3_rsp_line <= d_rsp_line;
       p3_wb_entry <= d_wb_entry;
       p3_merge <= d_merge;
+      p3_blend <= d_blend;
       p3_base_line <= d_base_line;
     end
-    if (d_merge) begin
+    if (d_merge || d_blend) begin
       p3_data <= d_data;
       p3_strb <= d_strb;
     end
@@ -118,7 +121,14 @@ module fl2_bank_deliver
 
   assign read_failed = p3_read && (data_rd_double != '0);
   assign base = p3_base_line ? p3_line : data_rdata;
-  assign result = p3_merge ? merge_line(base, p3_data, p3_strb) : base;
+  always_comb begin
+    result = base;
+    if (p3_blend) begin
+      result = merge_line(p3_line, data_rdata, p3_strb);
+    end else if (p3_merge) begin
+      result = merge_line(base, p3_data, p3_strb);
+    end
+  end
 
   // Response
   always_comb begin

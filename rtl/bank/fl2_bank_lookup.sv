@@ -56,6 +56,7 @@ module fl2_bank_lookup
       p0_op.slot = pass_req.slot;
       p0_writes_data = pass_req.writes_data;
       p0_alloc_wb = pass_req.may_alloc_wb;
+      p0_strb = pass_req.written;
     end else begin
       for (int unsigned p = 0; p < NUM_CORES; p++) begin
         if (grant_port[p]) begin
@@ -101,7 +102,7 @@ module fl2_bank_lookup
       p1_cam  <= query_cam;
       p1_info <= pass_info;
     end
-    if (p0_valid && p0_writes_data) begin
+    if (p0_valid && (p0_writes_data || grant_pass)) begin
       p1_data <= p0_data;
       p1_strb <= p0_strb;
     end

@@ -74,7 +74,8 @@ package fl2_bank_pkg;
   typedef enum logic [1:0] {
     PASS_PORT = 2'd0,
     PASS_COMPLETE = 2'd1,
-    PASS_MERGE = 2'd2
+    PASS_MERGE = 2'd2,
+    PASS_BLEND = 2'd3
   } pass_e;
 
   typedef struct packed {
@@ -127,6 +128,7 @@ package fl2_bank_pkg;
     op_e op;
     core_idx_t port;
     slot_idx_t slot;
+    line_strb_t written;
     logic writes_data;
     logic may_alloc_wb;
   } pass_req_t;

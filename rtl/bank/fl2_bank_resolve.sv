@@ -83,6 +83,7 @@ module fl2_bank_resolve
     output wb_idx_t d_wb_entry,
     output logic d_to_stage,
     output logic d_merge,
+    output logic d_blend,
     output logic d_base_line,
     output line_data_t d_data,
     output line_strb_t d_strb,
@@ -181,7 +182,7 @@ module fl2_bank_resolve
   tag_entry_t cleaned_entry;
 
   assign internal = p1_op.pass != PASS_PORT;
-  assign line_way = (p1_op.pass == PASS_COMPLETE) ? p1_info.way : hit_way;
+  assign line_way = (p1_op.pass inside {PASS_COMPLETE, PASS_BLEND}) ? p1_info.way : hit_way;
   // Without a single-bit error the raw row is the corrected row, so decisions use the
   // raw bits and keep the corrector off the P1 path
   assign entry = row_raw[line_way];
@@ -237,6 +238,7 @@ module fl2_bank_resolve
   wb_idx_t n_wb_entry;
   logic n_to_stage;
   logic n_merge;
+  logic n_blend;
   logic n_base_line;
   logic n_fail;
   logic n_override;
@@ -288,6 +290,7 @@ module fl2_bank_resolve
     n_wb_entry = '0;
     n_to_stage = 1'b0;
     n_merge = 1'b0;
+    n_blend = 1'b0;
     n_base_line = 1'b0;
     n_fail = 1'b0;
     n_override = 1'b0;
@@ -339,8 +342,9 @@ module fl2_bank_resolve
             end else begin
               n_rsp_valid = 1'b1;
               n_rsp_kind  = RSP_NACK;
+              // The eviction reserves nothing for its waiters, which miss and refetch
               n_rsp_mshr  = p1_cam.victim_idx;
-              n_mcmd.cmd  = MCMD_WAIT_LINE;
+              n_mcmd.cmd  = MCMD_WAIT_WAY;
               n_mcmd.idx  = p1_cam.victim_idx;
             end
           end else if (line_busy) begin
@@ -553,6 +557,14 @@ module fl2_bank_resolve
           end
         end
 
+        PASS_BLEND: begin
+          // Written bytes from the array over the staged snoop data
+          n_read = 1'b1;
+          n_to_stage = 1'b1;
+          n_blend = 1'b1;
+          n_base_line = 1'b1;
+        end
+
         PASS_MERGE: begin
           n_mcmd.idx  = p1_op.mshr;
           n_mcmd.cmd  = MCMD_MERGE_DONE;
@@ -568,9 +580,6 @@ module fl2_bank_resolve
           end
         end
 
-        default: begin
-          n_tag_we = 1'b0;
-        end
       endcase
     end
   end
@@ -605,6 +614,7 @@ module fl2_bank_resolve
   wb_idx_t p2_wb_entry;
   logic p2_to_stage;
   logic p2_merge;
+  logic p2_blend;
   logic p2_base_line;
   logic p2_fail;
   logic p2_override;
@@ -680,6 +690,7 @@ module fl2_bank_resolve
       p2_wb_from_alloc <= n_wb_from_alloc;
       p2_wb_entry <= n_wb_entry;
       p2_merge <= n_merge;
+      p2_blend <= n_blend;
       p2_base_line <= n_base_line;
       p2_data <= p1_data;
       p2_strb <= p1_strb;
@@ -740,6 +751,7 @@ module fl2_bank_resolve
   assign d_wb_entry = p2_wb_from_alloc ? wb_free_idx : p2_wb_entry;
   assign d_to_stage = p2_to_stage;
   assign d_merge = p2_merge;
+  assign d_blend = p2_blend;
   assign d_base_line = p2_base_line;
   assign d_data = p2_data;
   assign d_strb = p2_strb;

@@ -32,6 +32,7 @@ module fl2_mshr
 
     // Updates from P2 and P3
     input mshr_cmd_t cmd,
+    input line_strb_t cmd_strb,
     input wb_idx_t wb_free_idx,
     input logic stage_write,
     input line_data_t stage_write_data,
@@ -46,6 +47,7 @@ module fl2_mshr
 
     // Snoop engine
     input logic [NUM_MSHRS-1:0] snoop_done,
+    input logic [NUM_MSHRS-1:0] snoop_cr_data,
     input snoop_result_t [NUM_MSHRS-1:0] snoop_result,
     input lb_write_t lb_write,
 
@@ -111,7 +113,8 @@ module fl2_mshr
   logic merge[NUM_MSHRS];
   logic clean_wait[NUM_MSHRS];
   logic clean_written[NUM_MSHRS];
-  logic superseded[NUM_MSHRS];
+  line_strb_t written[NUM_MSHRS];
+  logic blended[NUM_MSHRS];
   logic pass_busy[NUM_MSHRS];
   core_mask_t line_waiters[NUM_MSHRS];
   core_mask_t merged_ports[NUM_MSHRS];
@@ -203,7 +206,7 @@ module fl2_mshr
       fill_done = !miss[m] || fill_last[m];
       ready[m] = state[m] == M_ACTIVE && !merge[m] && !pass_busy[m] && snoop_done[m]
           && !merge_pending[m] && fill_done && !(clean_wait[m] && !clean_written[m]);
-      buffered[m] = miss[m] ? !fill_error[m] : (snoop_result[m].line_data && !superseded[m]);
+      buffered[m] = miss[m] ? !fill_error[m] : snoop_result[m].line_data;
       needs_stage[m] = buffered[m] && !clean_written[m] && !clean_wait[m]
           && op[m] != OP_MAKE_INVALID;
       set_blocked[m] = (p1_valid && p1_set == line_set(line[m])) ||
@@ -234,10 +237,15 @@ module fl2_mshr
 
   logic merge_offer;
   logic loaded_offer;
+  logic blend_offer;
 
+  // Snoop data staged for an MSHR that writes have merged into is first blended with
+  // the written bytes from the array, because the writes are newer than the snoop data
   assign merge_offer = stage_state == ST_MERGED && !stage_busy && !set_blocked[stage_mshr];
   assign loaded_offer = stage_state == ST_LOADED && !pass_busy[stage_mshr]
-      && !set_blocked[stage_mshr] && !superseded[stage_mshr];
+      && !set_blocked[stage_mshr];
+  assign blend_offer = loaded_offer && !miss[stage_mshr] && written[stage_mshr] != '0
+      && !blended[stage_mshr];
 
   always_comb begin
     mshr_idx_t m;
@@ -249,6 +257,10 @@ module fl2_mshr
       pass_req.valid = 1'b1;
       pass_req.pass = PASS_MERGE;
       pass_req.writes_data = 1'b1;
+    end else if (blend_offer) begin
+      m = stage_mshr;
+      pass_req.valid = 1'b1;
+      pass_req.pass = PASS_BLEND;
     end else if (loaded_offer) begin
       m = stage_mshr;
       pass_req.valid = 1'b1;
@@ -272,6 +284,7 @@ module fl2_mshr
     pass_info.prep = prep[m];
     pass_info.clean_written = clean_written[m];
     pass_info.buffered = loaded_offer && !merge_offer;
+    pass_req.written = written[m];
     pass_info.snooped = snoop_result[m].snooped;
     pass_info.kept = snoop_result[m].kept;
     pass_info.passed_dirty = snoop_result[m].passed_dirty;
@@ -332,13 +345,16 @@ module fl2_mshr
   mshr_idx_t  ci;
   core_mask_t cmd_port;
   core_mask_t picked;
+  core_mask_t retire_pick;
   core_mask_t retire_reserve;
   core_mask_t release_left;
 
   assign ci = cmd.idx;
   assign cmd_port = core_mask_t'(1) << cmd.port;
   assign picked = pick_waiter(line_waiters[ci], wake_pointer);
-  assign retire_reserve = reserved_ports[ci] | merged_ports[ci] | picked;
+  // Merged readers, or the write an MSHR prepared a line for, go first and alone
+  assign retire_pick = (merged_ports[ci] != '0) ? '0 : picked;
+  assign retire_reserve = reserved_ports[ci] | merged_ports[ci] | retire_pick;
   assign release_left = reserved_ports[ci] & ~cmd_port;
 
   logic retire_now;
@@ -432,7 +448,8 @@ module fl2_mshr
         merge[m] <= 1'b0;
         clean_wait[m] <= 1'b0;
         clean_written[m] <= 1'b0;
-        superseded[m] <= 1'b0;
+        written[m] <= '0;
+        blended[m] <= 1'b0;
         pass_busy[m] <= 1'b0;
         line_waiters[m] <= '0;
         merged_ports[m] <= '0;
@@ -451,8 +468,12 @@ module fl2_mshr
       running <= 1'b1;
       wake_valid <= 1'b0;
 
-      // Pass grants
-      if (grant_pass && pass_req.pass == PASS_COMPLETE) begin
+      // Pass grants; a blend pass ends when its line reaches the staging register
+      if (stage_write && stage_state == ST_LOADED) begin
+        blended[stage_mshr]   <= 1'b1;
+        pass_busy[stage_mshr] <= 1'b0;
+      end
+      if (grant_pass && pass_req.pass inside {PASS_COMPLETE, PASS_BLEND}) begin
         pass_busy[pass_req.mshr] <= 1'b1;
         pass_pointer <= pass_req.mshr + mshr_idx_t'(1);
       end
@@ -483,6 +504,13 @@ module fl2_mshr
         end
         if (state[m] == M_ACTIVE && victim[m] && victim_wb[m] && snoop_done[m]) begin
           victim_sealed[m] <= 1'b1;
+        end
+      end
+      // Snoop data answered after a merged write is newer than that write
+      for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
+        if (snoop_cr_data[m]) begin
+          written[m] <= '0;
+          blended[m] <= 1'b0;
         end
       end
       if (b_notify && clean_wait[b_notify_mshr]) begin
@@ -517,7 +545,8 @@ module fl2_mshr
           merge[ci] <= cmd.alloc.merge;
           clean_wait[ci] <= cmd.alloc.clean_wb;
           clean_written[ci] <= 1'b0;
-          superseded[ci] <= 1'b0;
+          written[ci] <= '0;
+          blended[ci] <= 1'b0;
           pass_busy[ci] <= 1'b0;
           merged_ports[ci] <= cmd.alloc.prep ? cmd_port : '0;
           error_ports[ci] <= '0;
@@ -565,11 +594,13 @@ module fl2_mshr
           if (cmd.victim_write) begin
             victim_dirty[ci] <= 1'b1;
           end else begin
-            superseded[ci] <= 1'b1;
+            written[ci] <= (snoop_cr_data[ci] ? '0 : written[ci]) | cmd_strb;
+            blended[ci] <= 1'b0;
           end
         end
         MCMD_MERGE_START: begin
-          superseded[ci] <= 1'b1;
+          written[ci] <= (snoop_cr_data[ci] ? '0 : written[ci]) | cmd_strb;
+          blended[ci] <= 1'b0;
         end
         MCMD_CLEAN_WB: begin
           clean_wait[ci] <= 1'b1;
@@ -587,13 +618,13 @@ module fl2_mshr
       if (retire_now) begin
         pass_busy[ci] <= 1'b0;
         merge[ci] <= 1'b0;
-        wake_valid <= (merged_ports[ci] | picked | way_waiters[ci]) != '0;
-        wake.ports <= merged_ports[ci] | picked | way_waiters[ci];
+        wake_valid <= (merged_ports[ci] | retire_pick | way_waiters[ci]) != '0;
+        wake.ports <= merged_ports[ci] | retire_pick | way_waiters[ci];
         wake.mshr <= ci;
         way_waiters[ci] <= '0;
         merged_ports[ci] <= '0;
-        line_waiters[ci] <= line_waiters[ci] & ~picked;
-        if (picked != '0) begin
+        line_waiters[ci] <= line_waiters[ci] & ~retire_pick;
+        if (retire_pick != '0) begin
           wake_pointer <= wake_pointer + core_idx_t'(1);
         end
         if (retire_reserve != '0) begin
@@ -647,14 +678,9 @@ module fl2_mshr
           if (stage_rd_beat == beat_idx_t'(BEATS_PER_LINE - 1)) begin
             stage_state <= ST_LOADED;
           end
-          // A write merged into the MSHR makes the buffered snoop data stale
-          if (superseded[stage_mshr]) begin
-            stage_state <= ST_IDLE;
-          end
         end
         ST_LOADED: begin
-          if (superseded[stage_mshr]
-              || ((cmd.cmd == MCMD_RETIRE || cmd.cmd == MCMD_CLEAN_WB) && ci == stage_mshr)) begin
+          if ((cmd.cmd == MCMD_RETIRE || cmd.cmd == MCMD_CLEAN_WB) && ci == stage_mshr) begin
             stage_state <= ST_IDLE;
           end
         end

@@ -33,7 +33,7 @@ module fl2_mshr_sva
   for (genvar a = 0; a < NUM_MSHRS; a++) begin : gen_a
     for (genvar b = a + 1; b < NUM_MSHRS; b++) begin : gen_b
       assert property (!(state[a] != M_FREE && state[b] != M_FREE && line[a] == line[b]))
-      else $error("MSHRs %0d and %0d hold one line", a, b);
+      else $error("MSHRs %0d and %0d hold line %h", a, b, line[a]);
 
       assert property (!(state[a] != M_FREE && state[b] != M_FREE && way_valid[a] && way_valid[b]
                          && line_set(

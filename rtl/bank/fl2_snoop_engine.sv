@@ -35,6 +35,7 @@ module fl2_snoop_engine
     input logic wb_port_busy,
 
     output logic [NUM_MSHRS-1:0] done,
+    output logic [NUM_MSHRS-1:0] cr_data,
     output snoop_result_t [NUM_MSHRS-1:0] result,
     output lb_write_t lb_write,
     output wb_beat_write_t wb_beat
@@ -73,6 +74,16 @@ module fl2_snoop_engine
       result[m].kept = kept[m];
       result[m].passed_dirty = passed_dirty[m];
       result[m].line_data = line_data[m];
+    end
+  end
+
+  // Snoop answers that carry data this cycle
+  always_comb begin
+    cr_data = '0;
+    for (int unsigned c = 0; c < NUM_CORES; c++) begin
+      if (snp.cr_valid[c] && ready_q && snp.cr[c].resp[CR_DATA_TRANSFER]) begin
+        cr_data[snp.cr[c].tag] = 1'b1;
+      end
     end
   end
 
