@@ -1520,11 +1520,23 @@ package fl2_tb_bank_model_pkg;
     // Watchdog
 
     function void watchdog();
+      string waiting;
+      int port;
       foreach (outstanding[id]) begin
         if (cycle - requests[id].created > watchdog_cycles && !watchdog_reported.exists(id)) begin
           watchdog_reported[id] = 1'b1;
+          port = requests[id].port;
+          waiting = "";
+          if (requests[id].phase == REQ_READY && presenting[port] >= 0) begin
+            waiting = $sformatf(
+                ", port %0d presents request %0d without ready since %0d",
+                port,
+                presenting[port],
+                requests[presenting[port]].presented
+            );
+          end
           tb_error($sformatf(
-                   "%s created at %0d still %s after %0d cycles (%0d NACKs, last on MSHR %0d)",
+                   "%s created at %0d still %s after %0d cycles (%0d NACKs, last on MSHR %0d%s)",
                    request_text(
                        id
                    ),
@@ -1532,7 +1544,8 @@ package fl2_tb_bank_model_pkg;
                    requests[id].phase.name(),
                    watchdog_cycles,
                    requests[id].nacks,
-                   requests[id].nack_mshr
+                   requests[id].nack_mshr,
+                   waiting
                    ));
         end
       end
