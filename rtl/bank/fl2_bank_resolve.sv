@@ -402,6 +402,7 @@ module fl2_bank_resolve
               n_mcmd.idx = p1_cam.line_idx;
             end
             n_mcmd.alloc.takeover = line_reserved;
+            n_mcmd.idx = p1_cam.line_idx;
 
             if (hit) begin
               n_touch = 1'b1;
