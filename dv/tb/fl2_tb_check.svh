@@ -38,6 +38,7 @@
     end else begin
       reset_seen = 1'b0;
       cycles_since_reset++;
+      while (shadow.unknown.size() > 0) touch_line(shadow.unknown.pop_front());
       for (int c = 0; c < NUM_CORES; c++) begin
         sampled = sample_core(c);
         if (cycles_since_reset < SETS_PER_BANK) l1[c].check_reset(sampled);
@@ -271,41 +272,43 @@
   // Watchdog: a cycle limit per test, and a limit on cycles without any completed
   // transaction or request while work is outstanding
   function automatic void dump_outstanding();
-    for (int c = 0; c < NUM_CORES; c++) begin
-      $display("core %0d: %0d requests, %0d transactions, %0d snoops, %0d CD lines in flight",
-               c, l1[c].req_count, l1[c].txn_count, l1[c].snoops.size(), l1[c].cd_lines.size());
-      foreach (l1[c].busy[line]) begin
-        $display("  %s line %08h since cycle %0d, %0s, %0d beats", l1[c].busy[line].describe(),
-                 line_base(line), l1[c].busy[line].start_cycle,
-                 l1[c].busy[line].accepted ? "accepted" : "not accepted",
-                 l1[c].busy[line].beats);
-      end
-      foreach (l1[c].snoops[i]) begin
-        $display("  snoop %s line %08h", snoop_name(l1[c].snoops[i].kind),
-                 line_base(l1[c].snoops[i].line));
-      end
-    end
+    for (int c = 0; c < NUM_CORES; c++) l1[c].dump();
     $display("memory: %0d transactions in flight", u_mem.outstanding());
   endfunction
 
+  // Watchdog: a cycle limit per test, a limit on cycles without any completed
+  // transaction or request while work is outstanding, and a limit on the age of every
+  // transaction (checked every 64 cycles)
   always @(posedge clk) begin
     longint unsigned last;
+    longint unsigned oldest;
     bit busy;
+    string reason;
     if (!test_finished) begin
       last = reset_progress;
+      oldest = tb_cycle;
       busy = 1'b0;
       for (int c = 0; c < NUM_CORES; c++) begin
         if (l1[c].last_progress > last) last = l1[c].last_progress;
         if (!l1[c].idle()) busy = 1'b1;
+        if (tb_cycle % 64 == 0) begin
+          foreach (l1[c].busy[line]) begin
+            if (l1[c].busy[line].start_cycle < oldest) oldest = l1[c].busy[line].start_cycle;
+          end
+        end
       end
+      reason = "";
       if (tb_cycle >= max_cycles) begin
-        tb_error($sformatf("watchdog: cycle limit of %0d reached", max_cycles));
-        dump_outstanding();
-        finish_test("cycle limit");
+        reason = $sformatf("cycle limit of %0d reached", max_cycles);
       end else if (busy && tb_cycle - last > idle_limit) begin
-        tb_error($sformatf("watchdog: no progress for %0d cycles", idle_limit));
+        reason = $sformatf("no progress for %0d cycles", idle_limit);
+      end else if (tb_cycle - oldest > age_limit) begin
+        reason = $sformatf("a transaction started %0d cycles ago", tb_cycle - oldest);
+      end
+      if (reason != "") begin
+        tb_error({"watchdog: ", reason});
         dump_outstanding();
-        finish_test("no progress");
+        finish_test(reason);
       end
     end
   end

@@ -13,6 +13,7 @@
   int unsigned test_seed = 1;
   longint unsigned max_cycles = 400000;
   longint unsigned idle_limit = 6000;
+  longint unsigned age_limit = 12000;
   bit end_flush = 1'b1;
   bit inclusion_check = 1'b1;
   int unsigned sweep_interval = 256;
@@ -32,7 +33,11 @@
     if ($value$plusargs("seed=%d", value)) test_seed = value;
     if ($value$plusargs("max_cycles=%d", value)) max_cycles = value;
     if ($value$plusargs("idle_limit=%d", value)) idle_limit = value;
+    if ($value$plusargs("age_limit=%d", value)) age_limit = value;
     if ($value$plusargs("case_dir=%s", text)) case_dir = text;
+    if ($value$plusargs("error_print_limit=%d", value)) tb_error_print_limit = value;
+    if ($value$plusargs("trace=%h", value)) trace_lines[addr_line(addr_t'(value))] = 1'b1;
+    if ($test$plusargs("trace_all")) trace_all = 1'b1;
     shadow = new;
     for (int c = 0; c < NUM_CORES; c++) l1[c] = new(c, shadow);
     u_mem.set_seeds(test_seed, test_seed + 32'h1000);
@@ -80,7 +85,6 @@
     req.line = addr_line(addr);
     req.data = data;
     req.strb = strb;
-    touch_line(req.line);
     if (in_reset) begin
       req.aborted = 1'b1;
       req.done = 1'b1;
@@ -462,6 +466,7 @@
     u_mem.report();
     $display("shadow: %0d beats checked, %0d memory checks after cleans", shadow.checked_beats,
              shadow.memory_checks);
+    foreach (shadow.events[name]) $display("  %8d  %s", shadow.events[name], name);
     if (reason != "") $display("stopped: %s", reason);
     $display("RESULT test=%s build=%s seed=%0d cycles=%0d transactions=%0d errors=%0d %s",
              current_test, BUILD_NAME, test_seed, tb_cycle, transaction_count(), errors,

@@ -104,22 +104,43 @@ package fl2_tb_pkg;
     logic cdready;
   } ace_s2m_t;
 
-  // Error reporting shared by every checker
+  // Error reporting shared by every checker. The work sits in a class so that Verilator
+  // does not copy it into every caller.
   longint unsigned tb_cycle = 0;
   int unsigned tb_errors = 0;
   int unsigned tb_error_print_limit = 40;
 
-  function automatic void tb_error(string message);
-    tb_errors++;
-    if (tb_errors <= tb_error_print_limit) begin
-      $display("ERROR cycle %0d: %s", tb_cycle, message);
-    end else if (tb_errors == tb_error_print_limit + 1) begin
-      $display("ERROR cycle %0d: further errors counted but not printed", tb_cycle);
+  class fl2_tb_log;
+    static function void error(string message);
+      tb_errors++;
+      if (tb_errors <= tb_error_print_limit) begin
+        $display("ERROR cycle %0d: %s", tb_cycle, message);
+      end else if (tb_errors == tb_error_print_limit + 1) begin
+        $display("ERROR cycle %0d: further errors counted but not printed", tb_cycle);
+      end
+    endfunction
+
+    static function void note(string message);
+      $display("note cycle %0d: %s", tb_cycle, message);
+    endfunction
+  endclass
+
+  // Lines whose every event is printed (+trace=<hex line address>, or all with +trace_all)
+  bit trace_lines[line_addr_t];
+  bit trace_all = 1'b0;
+
+  function automatic void trace(int core, line_addr_t line, string message);
+    if (trace_all || trace_lines.exists(line)) begin
+      $display("trace cycle %0d core %0d line %08h: %s", tb_cycle, core, {line, 6'b0}, message);
     end
   endfunction
 
+  function automatic void tb_error(string message);
+    fl2_tb_log::error(message);
+  endfunction
+
   function automatic void tb_note(string message);
-    $display("note cycle %0d: %s", tb_cycle, message);
+    fl2_tb_log::note(message);
   endfunction
 
   // Random helpers on the simulator's seeded generator
@@ -301,6 +322,13 @@ package fl2_tb_pkg;
     bit ambiguous;
   endclass
 
+  // An earlier value of a line, kept while a ReadNoSnoop of it is in flight
+  class fl2_tb_snapshot;
+    int unsigned version;
+    line_data_t value;
+    line_strb_t defined;
+  endclass
+
   // Shadow memory: the latest value of every line the test touched. A byte that is not
   // defined (after MakeInvalid, or a NoSnoop write whose order could not be told) takes the
   // next value observed for it.
@@ -311,6 +339,22 @@ package fl2_tb_pkg;
     int unsigned acquiring[line_addr_t];
     int unsigned invalidating[line_addr_t];
     fl2_tb_pending_write writes[line_addr_t][$];
+
+    // Lines of new requests, loaded from the memory model before the next edge's work
+    line_addr_t unknown[$];
+
+    // A ReadNoSnoop is not held against later writers, so it may return any value the
+    // line had after it started
+    int unsigned readers[line_addr_t];
+    fl2_tb_snapshot history[line_addr_t][$];
+
+    // Event counts for the test summary
+    longint unsigned events[string];
+
+    function void count(string event_name);
+      if (!events.exists(event_name)) events[event_name] = 0;
+      events[event_name]++;
+    endfunction
 
     // Keeps an acquisition and a NoSnoop write or MakeInvalid of one line apart, so the
     // order of every write is known. Replayed cases turn it off.
@@ -341,6 +385,8 @@ package fl2_tb_pkg;
       acquiring[line] = 0;
       invalidating[line] = 0;
       writes.delete(line);
+      readers.delete(line);
+      history.delete(line);
     endfunction
 
     function bit pending(line_addr_t line);
@@ -356,8 +402,47 @@ package fl2_tb_pkg;
       return 1'b0;
     endfunction
 
+    function void remember(line_addr_t line);
+      fl2_tb_snapshot snapshot;
+      if (!readers.exists(line) || readers[line] == 0) return;
+      snapshot = new;
+      snapshot.version = version[line];
+      snapshot.value = value[line];
+      snapshot.defined = defined[line];
+      history[line].push_back(snapshot);
+    endfunction
+
+    function void read_begin(line_addr_t line);
+      if (!readers.exists(line)) readers[line] = 0;
+      readers[line]++;
+    endfunction
+
+    function void read_end(line_addr_t line);
+      if (readers.exists(line) && readers[line] > 0) readers[line]--;
+      if (readers.exists(line) && readers[line] == 0) history.delete(line);
+    endfunction
+
+    // Whole ReadNoSnoop response against the current value and every value since start
+    function bit check_since(line_addr_t line, line_data_t data, line_strb_t mask,
+                             int unsigned start_version, output string detail);
+      line_data_t cmask;
+      if (check(line, data, mask, 1'b1, detail)) return 1'b1;
+      if (history.exists(line)) begin
+        foreach (history[line][i]) begin
+          if (history[line][i].version < start_version) continue;
+          cmask = strb_to_mask(mask & history[line][i].defined);
+          if ((data & cmask) == (history[line][i].value & cmask)) begin
+            detail = "";
+            return 1'b1;
+          end
+        end
+      end
+      return 1'b0;
+    endfunction
+
     // Store by an L1 holding the line unique
     function void store(line_addr_t line, line_data_t data, line_strb_t strb);
+      remember(line);
       value[line] = merge_bytes(value[line], data, strb);
       if (invalidating[line] == 0) defined[line] |= strb;
       version[line]++;
@@ -401,6 +486,7 @@ package fl2_tb_pkg;
           break;
         end
       end
+      remember(line);
       version[line]++;
       if (failed) return;
       if (write.ambiguous || invalidating[line] > 0) begin
@@ -413,6 +499,7 @@ package fl2_tb_pkg;
     endfunction
 
     function void invalidate_begin(line_addr_t line);
+      remember(line);
       invalidating[line]++;
       defined[line] = '0;
       version[line]++;
@@ -534,6 +621,7 @@ package fl2_tb_pkg;
     logic [3:0] rresp[$];
     logic [1:0] bresp;
     bit got_error = 1'b0;
+    bit holds = 1'b0;
     line_data_t rline;
     line_strb_t rmask;
 
@@ -576,17 +664,22 @@ package fl2_tb_pkg;
     longint unsigned submit_cycle;
   endclass
 
-  // A snoop between AC and CR
+  // A snoop between AC and CR. One that arrives while the core's WriteBack or WriteClean
+  // of the line is outstanding is answered without data even if the B comes first.
   class fl2_tb_snoop;
     line_addr_t line;
     logic [3:0] kind;
     longint unsigned due;
     logic [4:0] resp;
+    bit write_pending;
+    txn_kind_e write_kind;
+    l1_state_e write_pre_state;
   endclass
 
   typedef struct {
     line_addr_t line;
     longint unsigned due;
+    bit holds;
   } ack_t;
 
   // ACE L1 data cache of one core. It keeps the five ACE states and the data of every
@@ -647,8 +740,9 @@ package fl2_tb_pkg;
     int unsigned rack_hold[line_addr_t];
     int unsigned wack_hold[line_addr_t];
 
-    // Driven values and last sampled ones
+    // Driven values, and both directions at the previous edge
     ace_m2s_t out;
+    ace_m2s_t last_out;
     ace_s2m_t last_in;
     bit last_in_valid = 1'b0;
 
@@ -669,6 +763,19 @@ package fl2_tb_pkg;
       out = '0;
     endfunction
 
+    function void dump();
+      $display("core %0d: %0d requests, %0d transactions, %0d snoops, %0d CD lines in flight",
+               core, req_count, txn_count, snoops.size(), cd_lines.size());
+      foreach (busy[line]) begin
+        $display("  %s line %08h since cycle %0d, %0s, %0d beats", busy[line].describe(),
+                 line_base(line), busy[line].start_cycle,
+                 busy[line].accepted ? "accepted" : "not accepted", busy[line].beats);
+      end
+      foreach (snoops[i]) begin
+        $display("  snoop %s line %08h", snoop_name(snoops[i].kind), line_base(snoops[i].line));
+      end
+    endfunction
+
     function string name();
       return $sformatf("core %0d", core);
     endfunction
@@ -679,6 +786,7 @@ package fl2_tb_pkg;
     endfunction
 
     function void set_state(line_addr_t line, l1_state_e next);
+      trace(core, line, $sformatf("state %s to %s", state_name(get_state(line)), state_name(next)));
       state[line] = next;
       changed.push_back(line);
     endfunction
@@ -691,6 +799,7 @@ package fl2_tb_pkg;
 
     function void submit(fl2_tb_req req);
       req.submit_cycle = tb_cycle;
+      if (!shadow.known(req.line)) shadow.unknown.push_back(req.line);
       reqs[req.line].push_back(req);
       req_count++;
     endfunction
@@ -750,26 +859,27 @@ package fl2_tb_pkg;
       if (in.acvalid && out.acready) snoop_received(in);
       process_snoops();
       start_requests();
-      drive(in);
+      last_out = out;
       last_in = in;
       last_in_valid = 1'b1;
+      drive(in);
     endfunction
 
     // The block must hold a valid payload until it is taken
     function void check_stability(ace_s2m_t in);
       if (!last_in_valid) return;
-      if (last_in.rvalid && !out.rready) begin
+      if (last_in.rvalid && !last_out.rready) begin
         if (!in.rvalid || in.rid != last_in.rid || in.rdata != last_in.rdata ||
             in.rresp != last_in.rresp || in.rlast != last_in.rlast) begin
           tb_error($sformatf("%s: R changed or dropped before RREADY", name()));
         end
       end
-      if (last_in.bvalid && !out.bready) begin
+      if (last_in.bvalid && !last_out.bready) begin
         if (!in.bvalid || in.bid != last_in.bid || in.bresp != last_in.bresp) begin
           tb_error($sformatf("%s: B changed or dropped before BREADY", name()));
         end
       end
-      if (last_in.acvalid && !out.acready) begin
+      if (last_in.acvalid && !last_out.acready) begin
         if (!in.acvalid || in.acaddr != last_in.acaddr || in.acsnoop != last_in.acsnoop) begin
           tb_error($sformatf("%s: AC changed or dropped before ACREADY", name()));
         end
@@ -790,6 +900,7 @@ package fl2_tb_pkg;
       fl2_tb_txn txn;
       txn = ar_queue.pop_front();
       txn.accepted = 1'b1;
+      trace(core, txn.line, $sformatf("AR taken: %s", txn.describe()));
       read_order[txn.id].push_back(txn);
       if (txn.req != null && txn.final_step) txn.req.accepted = 1'b1;
     endfunction
@@ -798,6 +909,7 @@ package fl2_tb_pkg;
       fl2_tb_txn txn;
       txn = aw_queue.pop_front();
       txn.accepted = 1'b1;
+      trace(core, txn.line, $sformatf("AW taken: %s", txn.describe()));
       write_order[txn.id].push_back(txn);
       if (txn.req != null && txn.final_step) txn.req.accepted = 1'b1;
     endfunction
@@ -812,13 +924,13 @@ package fl2_tb_pkg;
     function void rack_sent();
       ack_t ack;
       ack = rack_queue.pop_front();
-      if (rack_hold[ack.line] > 0) rack_hold[ack.line]--;
+      if (ack.holds && rack_hold[ack.line] > 0) rack_hold[ack.line]--;
     endfunction
 
     function void wack_sent();
       ack_t ack;
       ack = wack_queue.pop_front();
-      if (wack_hold[ack.line] > 0) wack_hold[ack.line]--;
+      if (ack.holds && wack_hold[ack.line] > 0) wack_hold[ack.line]--;
     endfunction
 
     function bit snoop_outstanding(line_addr_t line);
@@ -829,6 +941,14 @@ package fl2_tb_pkg;
     function bit snoop_unprocessed(line_addr_t line);
       for (int i = snoops_processed; i < snoops.size(); i++) begin
         if (snoops[i].line == line) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // The line must not change before such a snoop is answered without data
+    function bit snoop_freezes(line_addr_t line);
+      for (int i = snoops_processed; i < snoops.size(); i++) begin
+        if (snoops[i].line == line && snoops[i].write_pending) return 1'b1;
       end
       return 1'b0;
     endfunction
@@ -852,13 +972,17 @@ package fl2_tb_pkg;
         tb_error($sformatf("%s: R beat of %s sent inside the response of %s", name(),
                            txn.describe(), r_current.describe()));
       end
-      if (snoop_outstanding(txn.line)) begin
+      if (snoop_outstanding(txn.line) && !txn.expect_error) begin
         tb_error($sformatf("%s: R beat of %s while a snoop of the line waits for its CR", name(),
                            txn.describe()));
       end
-      if (txn.beats == 0) begin
+      trace(core, txn.line, $sformatf("R beat %0d of %s resp %04b last %0b data %032h", txn.beats,
+                                      txn.describe(), in.rresp, in.rlast, in.rdata));
+      // Holds apply to reads the block performs, not to ones it refuses
+      if (txn.beats == 0 && !txn.expect_error && in.rresp[1:0] == RESP_OKAY) begin
         if (!rack_hold.exists(txn.line)) rack_hold[txn.line] = 0;
         rack_hold[txn.line]++;
+        txn.holds = 1'b1;
       end
       txn.rdata.push_back(in.rdata);
       txn.rresp.push_back(in.rresp);
@@ -918,9 +1042,14 @@ package fl2_tb_pkg;
         spread = {BEATS_PER_LINE{in.rdata}};
         txn.rline = merge_bytes(txn.rline, spread, mask);
         txn.rmask |= mask;
-        if (!shadow.check(txn.line, spread, mask, 1'b1, detail)) begin
+        if (txn.kind != TX_READ_NOSNOOP && !shadow.check(txn.line, spread, mask, 1'b1, detail)) begin
           tb_error($sformatf("%s: %s beat %0d returned stale data for line %08h:%s", name(),
                              txn.describe(), txn.beats, line_base(txn.line), detail));
+        end
+        if (txn.kind == TX_READ_NOSNOOP && in.rlast &&
+            !shadow.check_since(txn.line, txn.rline, txn.rmask, txn.start_version, detail)) begin
+          tb_error($sformatf("%s: %s returned data the line never held since it started:%s",
+                             name(), txn.describe(), detail));
         end
       end
 
@@ -932,9 +1061,10 @@ package fl2_tb_pkg;
       end
     endfunction
 
-    function void schedule_ack(ref ack_t acks[$], line_addr_t line);
+    function void schedule_ack(ref ack_t acks[$], line_addr_t line, bit holds);
       ack_t ack;
       ack.line = line;
+      ack.holds = holds;
       ack.due = tb_cycle + random_range(0, ack_delay_max);
       if (acks.size() > 0 && acks[$].due >= ack.due) ack.due = acks[$].due + 1;
       acks.push_back(ack);
@@ -947,11 +1077,7 @@ package fl2_tb_pkg;
       txn.done = 1'b1;
       transactions++;
       progress();
-      if (txn.beats == 0) begin
-        if (!rack_hold.exists(line)) rack_hold[line] = 0;
-        rack_hold[line]++;
-      end
-      schedule_ack(rack_queue, line);
+      schedule_ack(rack_queue, line, txn.holds);
       if (busy.exists(line) && busy[line] == txn) begin
         busy.delete(line);
         txn_count--;
@@ -960,6 +1086,9 @@ package fl2_tb_pkg;
         shadow.acquire_end(line);
       end
       if (txn.kind == TX_MAKE_INVALID) shadow.invalidate_end(line);
+      if (txn.kind == TX_READ_NOSNOOP) shadow.read_end(line);
+      shadow.count(txn_name(txn.kind));
+      if (txn.copy_lost) shadow.count("CleanUnique or MakeUnique lost its copy to a snoop");
 
       if (txn.req == null) return;
       if (txn.req.kind == REQ_RAW) begin
@@ -1023,6 +1152,7 @@ package fl2_tb_pkg;
       end
       txn = write_order[in.bid].pop_front();
       line = txn.line;
+      trace(core, line, $sformatf("B of %s resp %02b", txn.describe(), in.bresp));
       if (txn.wbeat != txn.wdata.size()) begin
         tb_error($sformatf("%s: B of %s after %0d of %0d W beats", name(), txn.describe(),
                            txn.wbeat, txn.wdata.size()));
@@ -1039,9 +1169,13 @@ package fl2_tb_pkg;
       txn.done = 1'b1;
       transactions++;
       progress();
-      if (!wack_hold.exists(line)) wack_hold[line] = 0;
-      wack_hold[line]++;
-      schedule_ack(wack_queue, line);
+      shadow.count(txn_name(txn.kind));
+      txn.holds = !txn.expect_error && in.bresp == RESP_OKAY;
+      if (txn.holds) begin
+        if (!wack_hold.exists(line)) wack_hold[line] = 0;
+        wack_hold[line]++;
+      end
+      schedule_ack(wack_queue, line, txn.holds);
       if (busy.exists(line) && busy[line] == txn) begin
         busy.delete(line);
         txn_count--;
@@ -1100,9 +1234,17 @@ package fl2_tb_pkg;
         tb_error($sformatf("%s: %s snoop to line %08h between a write's B and its WACK", name(),
                            snoop_name(in.acsnoop), line_base(line)));
       end
+      trace(core, line, $sformatf("AC %s", snoop_name(in.acsnoop)));
       snoop = new;
       snoop.line = line;
       snoop.kind = in.acsnoop;
+      if (busy.exists(line) && busy[line].presented &&
+          busy[line].kind inside {TX_WRITE_BACK, TX_WRITE_CLEAN} &&
+          (busy[line].req == null || busy[line].req.kind != REQ_RAW)) begin
+        snoop.write_pending = 1'b1;
+        snoop.write_kind = busy[line].kind;
+        snoop.write_pre_state = busy[line].pre_state;
+      end
       snoop.due = tb_cycle + random_range(snoop_delay_min, snoop_delay_max);
       snoops.push_back(snoop);
       snoops_answered++;
@@ -1143,6 +1285,8 @@ package fl2_tb_pkg;
       l1_state_e next;
       fl2_tb_txn txn;
       bit write_pending;
+      txn_kind_e write_kind;
+      l1_state_e write_pre_state;
       bit was_unique;
       bit dirty;
       bit keep;
@@ -1156,10 +1300,23 @@ package fl2_tb_pkg;
       txn = busy.exists(line) ? busy[line] : null;
       write_pending = txn != null && txn.kind inside {TX_WRITE_BACK, TX_WRITE_CLEAN} &&
           (txn.req == null || txn.req.kind != REQ_RAW);
+      write_kind = write_pending ? txn.kind : snoop.write_kind;
+      write_pre_state = write_pending ? txn.pre_state : snoop.write_pre_state;
+      shadow.count({"snoop ", snoop_name(snoop.kind)});
+      if (write_pending && txn.presented) shadow.count("snoop met own WriteBack or WriteClean");
+      if (txn != null && txn.kind inside {TX_READ_SHARED, TX_READ_UNIQUE, TX_CLEAN_UNIQUE,
+                                          TX_MAKE_UNIQUE}) begin
+        shadow.count("snoop met own read of the line");
+      end
       if (write_pending && !txn.presented) begin
+        shadow.count("write-back taken back for a snoop");
         cancel_write(txn);
         write_pending = 1'b0;
         txn = null;
+      end
+      if (snoop.write_pending && !write_pending) begin
+        shadow.count("snoop answered for a write-back that has its B");
+        write_pending = 1'b1;
       end
       current = get_state(line);
       next = current;
@@ -1171,9 +1328,9 @@ package fl2_tb_pkg;
 
       if (write_pending) begin
         // The data travels with the write
-        if (txn.kind == TX_WRITE_BACK) was_unique = txn.pre_state inside {L1_UC, L1_UD};
+        if (write_kind == TX_WRITE_BACK) was_unique = write_pre_state inside {L1_UC, L1_UD};
         shared = 1'b1;
-        if (txn.kind == TX_WRITE_CLEAN && current != L1_I) begin
+        if (write_kind == TX_WRITE_CLEAN && current != L1_I) begin
           if (snoop.kind == ACSNOOP_READ_SHARED) next = dirty ? L1_SD : L1_SC;
           if (snoop.kind inside {ACSNOOP_CLEAN_INVALID, ACSNOOP_MAKE_INVALID}) next = L1_I;
         end
@@ -1219,7 +1376,10 @@ package fl2_tb_pkg;
             pass_dirty = dirty;
           end
           default: begin
+            // The block relies on dirty data coming back for every snoop type
             next = L1_I;
+            transfer = dirty;
+            pass_dirty = dirty;
           end
         endcase
       end
@@ -1236,6 +1396,9 @@ package fl2_tb_pkg;
       snoop.resp[CR_PASS_DIRTY] = pass_dirty;
       snoop.resp[CR_IS_SHARED] = shared;
       snoop.resp[CR_WAS_UNIQUE] = was_unique;
+      trace(core, line, $sformatf("answer %s with CRRESP %05b, %s to %s%s", snoop_name(snoop.kind),
+                                  snoop.resp, state_name(current), state_name(next),
+                                  write_pending ? ", write-back in flight" : ""));
       if (next != current) begin
         set_state(line, next);
         if (next == L1_I && txn != null && txn.kind inside {TX_CLEAN_UNIQUE, TX_MAKE_UNIQUE}) begin
@@ -1261,7 +1424,7 @@ package fl2_tb_pkg;
       foreach (lines[i]) begin
         line = lines[i];
         if (reqs[line].size() == 0) continue;
-        if (busy.exists(line)) continue;
+        if (busy.exists(line) || snoop_freezes(line)) continue;
         if (txn_count >= max_outstanding || started >= 2) break;
         reqs[line][0].started = 1'b1;
         if (advance(reqs[line][0])) begin
@@ -1407,11 +1570,13 @@ package fl2_tb_pkg;
         if (is_acquire(txn.kind)) shadow.acquire_begin(line);
       end
       if (txn.kind == TX_MAKE_INVALID) shadow.invalidate_begin(line);
+      if (txn.kind == TX_READ_NOSNOOP) shadow.read_begin(line);
       if (txn.kind == TX_WRITE_NOSNOOP) begin
         txn.pending_write = shadow.write_begin(line, txn.wline, txn.wstrb_line & write_mask(txn));
       end
       busy[line] = txn;
       txn_count++;
+      trace(core, line, $sformatf("issue %s", txn.describe()));
       if (txn.req != null) txn.req.last_txn = txn;
       if (txn.write) begin
         aw_queue.push_back(txn);
@@ -1487,6 +1652,7 @@ package fl2_tb_pkg;
                                  name(), line_base(line), state_name(current), detail));
             end
             req.result = data[line];
+            trace(core, line, $sformatf("load hit in %s", state_name(current)));
             finish(req, null);
             return 1'b1;
           end
@@ -1496,6 +1662,8 @@ package fl2_tb_pkg;
           if (current inside {L1_UC, L1_UD}) begin
             data[line] = merge_bytes(data[line], req.data, req.strb);
             shadow.store(line, req.data, req.strb);
+            trace(core, line, $sformatf("store %016h in %s: %0128h", req.strb,
+                                        state_name(current), data[line]));
             set_state(line, L1_UD);
             finish(req, null);
             return 1'b1;
@@ -1548,9 +1716,9 @@ package fl2_tb_pkg;
           return issue_kind(req, TX_CLEAN_SHARED, 1'b1);
         end
         REQ_RAW: begin
-          if (req.raw.write && current != L1_I &&
-              decode_write(req.raw.snoop[2:0], req.raw.domain, req.raw.bar)
-              inside {TX_WRITE_BACK, TX_WRITE_CLEAN, TX_EVICT}) begin
+          expect_response(req.raw);
+          if (req.raw.write && current != L1_I && !req.raw.expect_error &&
+              req.raw.kind inside {TX_WRITE_BACK, TX_WRITE_CLEAN, TX_EVICT}) begin
             tb_error($sformatf("%s: raw write-back of line %08h, which the L1 model holds in %s",
                                name(), line_base(line), state_name(current)));
           end
