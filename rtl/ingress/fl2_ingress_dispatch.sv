@@ -1,10 +1,10 @@
 // Request stage of one ACE port towards the banks
 //
-// Read slots and write buffer entries form one list of entries. An entry may be sent
-// when no other entry of its line is at a bank (sent, NACKed or woken) and no older
-// entry of its line still waits to be sent; a woken entry always may. We pick among
-// them round-robin into one request register that stays put until the bank takes it.
-// A new AR can be picked in its acceptance cycle, which saves a cycle on a read hit.
+// Read slots and write buffer entries form one list. An entry may be sent when no other
+// entry of its line is at a bank (sent, NACKed or woken) and no older entry of its line
+// is still waiting, and a woken entry always may. We pick among them round-robin into
+// one request register that holds until the bank takes it. A new AR can be picked in
+// its own acceptance cycle, which saves a cycle on a read hit.
 module fl2_ingress_dispatch
   import fl2_pkg::*;
 (

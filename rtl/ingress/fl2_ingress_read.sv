@@ -1,10 +1,10 @@
 // Read side of one ACE port: AR decode, read slots, R and RACK
 //
 // Every accepted AR takes a read slot that keeps the request, a whole line of data and
-// its state until RACK. Legal requests leave through the dispatch stage and come back
-// as a line, a done or a NACK; the rest are answered here with SLVERR. R sends one
-// burst at a time, in AR order within an ID. A slot whose response has not been
-// presented yet is sent back for a replay when the snoop port announces its line.
+// its state until RACK. Legal requests go to a bank through the dispatch stage, and the
+// rest are answered here with SLVERR. R sends one burst at a time, in AR order within
+// an ID. A slot whose response has not been presented yet goes back for a replay when
+// the snoop port announces its line.
 module fl2_ingress_read
   import fl2_pkg::*;
 (
