@@ -1,0 +1,41 @@
+# Ingress and snoop port unit test, run on every build
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+
+ROOT := $(abspath ../../..)
+BUILD := $(ROOT)/build/unit/ingress
+SEED ?= 1
+TRANSACTIONS ?= 3000
+CONFIGS := large small formal
+
+define_large :=
+define_small := +define+FL2_CFG_SMALL
+define_formal := +define+FL2_CFG_FORMAL
+
+SOURCES := $(ROOT)/rtl/fl2_pkg.sv $(wildcard $(ROOT)/rtl/if/*.sv) \
+  -F $(ROOT)/rtl/ingress/ingress.f -F $(ROOT)/rtl/snoop/snoop.f \
+  -F $(ROOT)/rtl/ingress/sva.f -F $(ROOT)/rtl/snoop/sva.f \
+  $(abspath fl2_ingress_tb_bank.sv fl2_ingress_tb.sv)
+
+.PHONY: test build clean $(addprefix test-,$(CONFIGS)) $(addprefix build-,$(CONFIGS))
+
+test: $(addprefix test-,$(CONFIGS))
+
+build: $(addprefix build-,$(CONFIGS))
+
+$(addprefix test-,$(CONFIGS)): test-%: build-%
+	$(BUILD)/$*/fl2_ingress_tb +verilator+seed+$(SEED) +verilator+rand+reset+2 \
+	  +seed=$(SEED) +transactions=$(TRANSACTIONS)
+
+$(addprefix build-,$(CONFIGS)): build-%:
+	@mkdir -p $(BUILD)/$*
+	verilator --binary --timing -Wall -Wno-fatal --assert \
+	  --x-initial unique --x-assign unique $(define_$*) \
+	  $(ROOT)/rtl/lint/verilator.vlt $(SOURCES) \
+	  --top-module fl2_ingress_tb -Mdir $(BUILD)/$* -o fl2_ingress_tb -j 4 \
+	  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" > $(BUILD)/$*/build.log 2>&1 \
+	  || { cat $(BUILD)/$*/build.log; exit 1; }
+
+clean:
+	rm -rf $(BUILD)
