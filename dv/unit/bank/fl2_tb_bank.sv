@@ -696,6 +696,7 @@ module fl2_tb_bank;
     model.wb_cross_pct = 30;
     model.write_delay_max = 20;
     model.commit_delay_pct = 30;
+    model.commit_delay_max = 16;
     model.present_pct = 70;
     u_mem.read_error_pct = 2;
     for (int unsigned core = 0; core < NUM_CORES; core++) begin
