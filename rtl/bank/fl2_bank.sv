@@ -113,6 +113,7 @@ module fl2_bank
   logic p2_alloc_wb;
   logic [MSHR_COUNT_W-1:0] mshr_free;
   mshr_idx_t mshr_free_idx;
+  mshr_idx_t mshr_busy_idx;
   logic [WB_COUNT_W-1:0] wb_free;
   wb_idx_t wb_free_idx;
   logic staging_idle;
@@ -244,6 +245,8 @@ module fl2_bank
       .data_word_mask(arr.data_word_mask),
       .data_wdata(arr.data_wdata),
       .mshr_free_idx(mshr_free_idx),
+      .mshr_free_count(mshr_free),
+      .mshr_busy_idx(mshr_busy_idx),
       .wb_free_idx(wb_free_idx),
       .staging(staging),
       .mshr_cmd(mshr_cmd),
@@ -372,6 +375,7 @@ module fl2_bank
       .stage_write_error(stage_write_error),
       .free_count(mshr_free),
       .free_idx(mshr_free_idx),
+      .busy_idx(mshr_busy_idx),
       .staging_idle(staging_idle),
       .staging(staging),
       .fill_pending(fill_pending),

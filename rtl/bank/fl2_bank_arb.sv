@@ -82,6 +82,11 @@ module fl2_bank_arb
       if (wb_family) begin
         // One MSHR is kept back for write-backs, because an MSHR may be waiting for one
         eligible[p] &= (MSHR_COUNT_W + 1)'(mshr_free) > mshr_needed;
+      end else if (port_req[p].replay) begin
+        // A woken request usually takes over the MSHR it waited on, so it needs no free
+        // one. When all MSHRs are reserved only these requests can release them, and one
+        // that finds no MSHR in P1 is NACKed again.
+        eligible[p] &= (WB_COUNT_W + 1)'(wb_free) > wb_needed;
       end else begin
         eligible[p] &= (MSHR_COUNT_W + 1)'(mshr_free) > mshr_needed + 1;
         eligible[p] &= (WB_COUNT_W + 1)'(wb_free) > wb_needed;

@@ -57,6 +57,8 @@ module fl2_bank_resolve
 
     // MSHR and write-back buffer in P2
     input mshr_idx_t mshr_free_idx,
+    input logic [MSHR_COUNT_W-1:0] mshr_free_count,
+    input mshr_idx_t mshr_busy_idx,
     input wb_idx_t wb_free_idx,
     input line_data_t staging,
     output mshr_cmd_t mshr_cmd,
@@ -211,6 +213,11 @@ module fl2_bank_resolve
 
   assign entry_owner  = entry.owner_valid ? core_mask_t'(1) << entry.owner : '0;
   assign victim_owner = victim_entry.owner_valid ? core_mask_t'(1) << victim_entry.owner : '0;
+
+  // A new MSHR is left for this operation after the one P2 may take now
+  logic mshr_available;
+
+  assign mshr_available = mshr_free_count > MSHR_COUNT_W'(p2_alloc_mshr);
 
   // Decision
   way_idx_t n_read_way;
@@ -582,6 +589,27 @@ module fl2_bank_resolve
         end
 
       endcase
+
+      // A woken request that needs a new MSHR while none is left waits again
+      if (n_mcmd.cmd == MCMD_ALLOC && !n_mcmd.alloc.takeover && !mshr_available && !wb_family) begin
+        n_tag_we = row_double != '0;
+        n_entry_we = 1'b0;
+        n_read = 1'b0;
+        n_data_we = 1'b0;
+        n_wb = '0;
+        n_touch = 1'b0;
+        n_to_wb = 1'b0;
+        n_wb_from_alloc = 1'b0;
+        n_to_stage = 1'b0;
+        n_merge = 1'b0;
+        n_rsp_valid = 1'b1;
+        n_rsp_kind = RSP_NACK;
+        n_rsp_error = 1'b0;
+        n_rsp_from_alloc = 1'b0;
+        n_rsp_mshr = mshr_busy_idx;
+        n_mcmd.cmd = MCMD_WAIT_WAY;
+        n_mcmd.idx = mshr_busy_idx;
+      end
     end
   end
 

@@ -41,6 +41,7 @@ module fl2_mshr
     // Resources
     output logic [MSHR_COUNT_W-1:0] free_count,
     output mshr_idx_t free_idx,
+    output mshr_idx_t busy_idx,
     output logic staging_idle,
     output line_data_t staging,
     output logic [NUM_MSHRS-1:0] fill_pending,
@@ -186,6 +187,12 @@ module fl2_mshr
   end
 
   always_comb begin
+    busy_idx = '0;
+    for (int m = int'(NUM_MSHRS) - 1; m >= 0; m--) begin
+      if (state[m] != M_FREE) begin
+        busy_idx = mshr_idx_t'(m);
+      end
+    end
     for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
       fill_pending[m] = state[m] == M_ACTIVE && miss[m];
     end
