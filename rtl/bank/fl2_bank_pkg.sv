@@ -112,6 +112,7 @@ package fl2_bank_pkg;
     logic fill_error;
     logic prep;
     logic clean_written;
+    logic rewritten;
     logic buffered;
     logic merge_error;
     core_mask_t snooped;

@@ -554,7 +554,9 @@ module fl2_bank_resolve
             n_to_wb = 1'b1;
             n_wb_from_alloc = 1'b1;
           end else if (op_is_clean(p1_op.op)) begin
+            // A write that merged after the copy for memory was taken keeps the line dirty
             n_entry = cleaned_entry;
+            n_entry.dirty = cleaned_entry.valid && p1_info.rewritten;
           end else begin
             n_entry = snooped_entry;
             n_touch = p1_op.op != OP_MAKE_INVALID;

@@ -114,6 +114,7 @@ module fl2_mshr
   logic merge[NUM_MSHRS];
   logic clean_wait[NUM_MSHRS];
   logic clean_written[NUM_MSHRS];
+  logic rewritten[NUM_MSHRS];
   line_strb_t written[NUM_MSHRS];
   logic blended[NUM_MSHRS];
   logic pass_busy[NUM_MSHRS];
@@ -290,6 +291,7 @@ module fl2_mshr
     pass_info.fill_error = fill_error[m];
     pass_info.prep = prep[m];
     pass_info.clean_written = clean_written[m];
+    pass_info.rewritten = rewritten[m];
     pass_info.buffered = loaded_offer && !merge_offer;
     pass_req.written = written[m];
     pass_info.snooped = snoop_result[m].snooped;
@@ -455,6 +457,7 @@ module fl2_mshr
         merge[m] <= 1'b0;
         clean_wait[m] <= 1'b0;
         clean_written[m] <= 1'b0;
+        rewritten[m] <= 1'b0;
         written[m] <= '0;
         blended[m] <= 1'b0;
         pass_busy[m] <= 1'b0;
@@ -552,6 +555,7 @@ module fl2_mshr
           merge[ci] <= cmd.alloc.merge;
           clean_wait[ci] <= cmd.alloc.clean_wb;
           clean_written[ci] <= 1'b0;
+          rewritten[ci] <= 1'b0;
           written[ci] <= '0;
           blended[ci] <= 1'b0;
           pass_busy[ci] <= 1'b0;
@@ -601,13 +605,15 @@ module fl2_mshr
           if (cmd.victim_write) begin
             victim_dirty[ci] <= 1'b1;
           end else begin
-            written[ci] <= (snoop_cr_data[ci] ? '0 : written[ci]) | cmd_strb;
-            blended[ci] <= 1'b0;
+            written[ci]   <= (snoop_cr_data[ci] ? '0 : written[ci]) | cmd_strb;
+            blended[ci]   <= 1'b0;
+            rewritten[ci] <= rewritten[ci] || clean_wait[ci] || clean_written[ci];
           end
         end
         MCMD_MERGE_START: begin
-          written[ci] <= (snoop_cr_data[ci] ? '0 : written[ci]) | cmd_strb;
-          blended[ci] <= 1'b0;
+          rewritten[ci] <= rewritten[ci] || clean_wait[ci] || clean_written[ci];
+          written[ci]   <= (snoop_cr_data[ci] ? '0 : written[ci]) | cmd_strb;
+          blended[ci]   <= 1'b0;
         end
         MCMD_CLEAN_WB: begin
           clean_wait[ci] <= 1'b1;

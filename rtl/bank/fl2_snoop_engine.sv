@@ -56,7 +56,8 @@ module fl2_snoop_engine
   core_mask_t transfer[NUM_MSHRS];
   core_mask_t cd_done[NUM_MSHRS];
   core_mask_t awaited[NUM_MSHRS];
-  core_mask_t wrote[NUM_MSHRS];
+  logic [NUM_CORES-1:0] wrote_last;
+  mshr_idx_t wrote_mshr[NUM_CORES];
   logic line_data[NUM_MSHRS];
 
   logic ready_q;
@@ -204,6 +205,15 @@ module fl2_snoop_engine
     end
   end
 
+  // The ingress drops a write from its pending list in the cycle after our RSP_DONE, so
+  // write_pending in a CR of the merge cycle or the next one still names the merged write
+  // and is ignored. A later write of the same core cannot be pending before the cycle
+  // after that, because the core first has to see the B of the earlier one.
+
+  function automatic logic recent_write(mshr_idx_t m, core_idx_t c);
+    return (wrote_last[c] && wrote_mshr[c] == m) || (cmd_wrote && cmd_idx == m && cmd_port == c);
+  endfunction
+
   // State updates
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -216,7 +226,6 @@ module fl2_snoop_engine
         transfer[m] <= '0;
         cd_done[m] <= '0;
         awaited[m] <= '0;
-        wrote[m] <= '0;
         line_data[m] <= 1'b0;
         to_victim[m] <= 1'b0;
         has_wb[m] <= 1'b0;
@@ -228,7 +237,15 @@ module fl2_snoop_engine
         cd_beat[c] <= '0;
       end
       cd_pointer <= '0;
+      wrote_last <= '0;
+      for (int unsigned c = 0; c < NUM_CORES; c++) begin
+        wrote_mshr[c] <= '0;
+      end
     end else begin
+      wrote_last <= cmd_wrote ? cmd_port_mask : '0;
+      if (cmd_wrote) begin
+        wrote_mshr[cmd_port] <= cmd_idx;
+      end
       // Issued requests
       for (int unsigned c = 0; c < NUM_CORES; c++) begin
         if (req_load[c]) begin
@@ -248,7 +265,9 @@ module fl2_snoop_engine
           passed_dirty[m][c] <= resp[CR_PASS_DIRTY];
           transfer[m][c] <= resp[CR_DATA_TRANSFER];
           if (resp[CR_IS_SHARED] && !resp[CR_DATA_TRANSFER] && snp.cr[c].write_pending
-              && owner[m][c] && !wrote[m][c] && !(cmd_wrote && cmd_idx == m && cmd_port == core_idx_t'(c))) begin
+              && owner[m][c] && !recent_write(
+                  m, core_idx_t'(c)
+              )) begin
             awaited[m][c] <= 1'b1;
           end
         end
@@ -276,7 +295,6 @@ module fl2_snoop_engine
       // Writes that merged
       if (cmd_wrote) begin
         awaited[cmd_idx] <= awaited[cmd_idx] & ~cmd_port_mask;
-        wrote[cmd_idx]   <= wrote[cmd_idx] | cmd_port_mask;
       end
 
       // New transaction
@@ -289,7 +307,6 @@ module fl2_snoop_engine
         transfer[cmd_idx] <= '0;
         cd_done[cmd_idx] <= '0;
         awaited[cmd_idx] <= '0;
-        wrote[cmd_idx] <= '0;
         line_data[cmd_idx] <= 1'b0;
         kind[cmd_idx] <= alloc_kind;
         owner[cmd_idx] <= alloc_owner;
