@@ -42,6 +42,8 @@ package fl2_tb_bank_model_pkg;
     int unsigned snoop_delay_max[NUM_CORES];
     int unsigned cd_gap_pct = 20;
     int unsigned wb_cross_pct = 0;
+    int unsigned cross_clean_pct = 30;
+    bit cross_hold;
     int unsigned write_delay_max = 0;
     int unsigned commit_delay_pct = 0;
     int unsigned commit_delay_max = 3;
@@ -953,10 +955,12 @@ package fl2_tb_bank_model_pkg;
             core,
             line,
             rng.chance(
-                70
-            ) ? OP_WRITE_BACK : OP_WRITE_CLEAN,
+                cross_clean_pct
+            ) ? OP_WRITE_CLEAN : OP_WRITE_BACK,
             rng.range(
-                0, write_delay_max)
+                0, write_delay_max
+            ),
+            cross_hold
         );
         cross_count++;
       end
