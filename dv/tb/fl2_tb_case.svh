@@ -7,6 +7,22 @@
 // L1), and a request waits for the same core's earlier request to its line. An ACE
 // operation that the L1's state does not allow at that point is skipped and noted.
 
+  // Words of a line; $sscanf cannot tell how many fields a short line had
+  function automatic void split_words(string text, ref string words[$]);
+    string word;
+    words.delete();
+    word = "";
+    for (int i = 0; i < text.len(); i++) begin
+      if (text[i] inside {" ", "\t", "\n", "\r"}) begin
+        if (word.len() > 0) words.push_back(word);
+        word = "";
+      end else begin
+        word = {word, string'(text[i])};
+      end
+    end
+    if (word.len() > 0) words.push_back(word);
+  endfunction
+
   function automatic addr_t case_address(int unsigned line);
     return make_addr(0, 9, 32'h101 + 32'h101 * line);
   endfunction
@@ -57,13 +73,9 @@
 
   task automatic run_case(input string name, output bit found);
     int file;
-    int count;
     int number;
     string text;
-    string first;
-    string second;
-    string third;
-    string fourth;
+    string words[$];
     int core;
     int unsigned line;
     int unsigned cycles;
@@ -81,36 +93,37 @@
 
     while ($fgets(text, file) > 0) begin
       number++;
-      first = "";
-      second = "";
-      third = "";
-      fourth = "";
-      count = $sscanf(text, "%s %s %s %s", first, second, third, fourth);
-      if (count <= 0 || first.len() == 0 || first.substr(0, 0) == "#") continue;
-      if (first == "wait") begin
-        cycles = second.atoi();
+      split_words(text, words);
+      if (words.size() == 0 || words[0].substr(0, 0) == "#") continue;
+      if (words[0] == "wait" && words.size() == 2) begin
+        cycles = words[1].atoi();
         wait_cycles(cycles);
-      end else if (first == "snoopdelay") begin
-        core = second.atoi();
-        cycles = third.atoi();
-        if (core < 0 || core >= NUM_CORES) tb_error($sformatf("case line %0d: no core %0d", number, core));
-        else set_snoop_delay(core, cycles, cycles);
-      end else begin
-        core = first.atoi();
-        line = third.atoi();
-        value = 8'(fourth.atohex());
-        if (count < 3 || core < 0 || core >= NUM_CORES || line > 1) begin
+      end else if (words[0] == "snoopdelay" && words.size() == 3) begin
+        core = words[1].atoi();
+        cycles = words[2].atoi();
+        if (core < 0 || core >= NUM_CORES) begin
+          tb_error($sformatf("case line %0d: no core %0d", number, core));
+        end else begin
+          set_snoop_delay(core, cycles, cycles);
+        end
+      end else if (words.size() == 3 || words.size() == 4) begin
+        core = words[0].atoi();
+        line = words[2].atoi();
+        value = words.size() == 4 ? 8'(words[3].atohex()) : 8'h00;
+        if (core < 0 || core >= NUM_CORES || line > 1 || words[0] != $sformatf("%0d", core)) begin
           tb_error($sformatf("case line %0d not understood: %s", number, text));
           continue;
         end
         addr = case_address(line);
         while (l1[core].reqs.exists(addr_line(addr)) && l1[core].reqs[addr_line(addr)].size() > 0)
           @(posedge clk);
-        case_request(core, second, addr, count >= 4, value, req);
+        case_request(core, words[1], addr, words.size() == 4, value, req);
         if (req != null) begin
           issued.push_back(req);
           l1_wait_accepted(req);
         end
+      end else begin
+        tb_error($sformatf("case line %0d not understood: %s", number, text));
       end
     end
     $fclose(file);
