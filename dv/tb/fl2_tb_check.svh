@@ -190,6 +190,90 @@
     return 1'b0;
   endfunction
 
+  // Data words through the back door, corrected like tag entries
+  logic [WORD_CHECK_W-1:0] data_columns[WORD_W];
+
+  function automatic void build_data_columns();
+    int unsigned index;
+    index = 0;
+    for (int weight = 3; weight <= WORD_CHECK_W; weight += 2) begin
+      for (int unsigned value = 0; value < (1 << WORD_CHECK_W); value++) begin
+        if ($countones(value) == weight && index < WORD_W) begin
+          data_columns[index] = WORD_CHECK_W'(value);
+          index++;
+        end
+      end
+    end
+  endfunction
+
+  function automatic bit decode_data_word(logic [WORD_W-1:0] word, logic [WORD_CHECK_W-1:0] stored,
+                                          output logic [WORD_W-1:0] corrected);
+    logic [WORD_CHECK_W-1:0] syndrome;
+    syndrome = stored;
+    for (int i = 0; i < WORD_W; i++) if (word[i]) syndrome ^= data_columns[i];
+    corrected = word;
+    if (syndrome == '0 || $countones(syndrome) == 1) return 1'b1;
+    for (int i = 0; i < WORD_W; i++) begin
+      if (syndrome == data_columns[i]) begin
+        corrected[i] = ~corrected[i];
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic string data_ram_path(int unsigned bank);
+    return $sformatf("fl2_tb.u_dut.gen_bank[%0d].u_bank.u_array_ctrl.u_data_ram", bank);
+  endfunction
+
+  // With nothing in flight, the L2 copy of a line that no L1 holds dirty is the latest
+  // value, and a line the L2 holds clean is also what memory holds
+  function automatic void check_l2_contents(string when);
+    fl2_sram_backdoor_pkg::bd_row_t row;
+    tag_entry_t entry;
+    int way;
+    bit dirty_above;
+    line_data_t copy;
+    line_data_t memory;
+    line_strb_t readable;
+    line_data_t cmask;
+    logic [WORD_W-1:0] word;
+    int unsigned checked;
+    checked = 0;
+    foreach (shadow.value[line]) begin
+      if (!l2_lookup(line_base(line), entry, way) || shadow.pending(line)) continue;
+      dirty_above = 1'b0;
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (l1[c].get_state(line) inside {L1_UD, L1_SD}) dirty_above = 1'b1;
+      end
+      if (dirty_above) continue;
+      row = fl2_sram_backdoor_pkg::bd_read_row(data_ram_path(int'(addr_bank(line_base(line)))),
+                                               int'(addr_set(line_base(line))) * NUM_WAYS + way);
+      readable = shadow.defined[line];
+      for (int i = 0; i < WORDS_PER_LINE; i++) begin
+        if (decode_data_word(row[WORD_W*i+:WORD_W], row[LINE_W+WORD_CHECK_W*i+:WORD_CHECK_W],
+                             word)) begin
+          copy[WORD_W*i+:WORD_W] = word;
+        end else begin
+          readable &= ~(line_strb_t'(8'hFF) << (8 * i));
+        end
+      end
+      cmask = strb_to_mask(readable);
+      checked++;
+      if ((copy & cmask) != (shadow.value[line] & cmask)) begin
+        tb_error($sformatf("%s: L2 copy of line %08h (way %0d, %0s) differs from the latest value",
+                           when, line_base(line), way, entry.dirty ? "dirty" : "clean"));
+      end else if (!entry.dirty && !u_mem.line_lost(line)) begin
+        memory = u_mem.read_line(line);
+        if ((memory & cmask) != (shadow.value[line] & cmask)) begin
+          tb_error($sformatf("%s: line %08h is clean in the L2 (way %0d) but memory is stale",
+                             when, line_base(line), way));
+        end
+      end
+    end
+    $display("%s: %0d L2 lines compared with the shadow memory", when, checked);
+  endfunction
+
   function automatic string tag_ram_path(int unsigned bank);
     return $sformatf("fl2_tb.u_dut.gen_bank[%0d].u_bank.u_array_ctrl.u_tag_ram", bank);
   endfunction

@@ -43,6 +43,7 @@
     u_mem.set_seeds(test_seed, test_seed + 32'h1000);
     u_apb.set_seed(test_seed);
     build_tag_columns();
+    build_data_columns();
   endfunction
 
   function automatic void tb_check(bit condition, string message);
@@ -416,6 +417,7 @@
     int unsigned core;
 
     wait_quiet();
+    if (inclusion_check) check_l2_contents("before the flush");
     for (int c = 0; c < NUM_CORES; c++) begin
       foreach (l1[c].state[line]) begin
         if (l1[c].state[line] != L1_I) reqs.push_back(l1_request(c, REQ_EVICT, line_base(line)));
@@ -424,6 +426,7 @@
     foreach (reqs[i]) l1_wait(reqs[i]);
     reqs.delete();
     wait_quiet();
+    if (inclusion_check) check_l2_contents("after the L1 write-backs");
 
     core = 0;
     foreach (shadow.value[line]) begin

@@ -998,6 +998,7 @@ package fl2_tb_pkg;
           tb_error($sformatf("%s: %s answered RRESP %04b on beat %0d", name(), txn.describe(),
                              in.rresp, txn.beats));
         end
+        if (!txn.expect_error && !txn.got_error) shadow.count("SLVERR on a legal read");
         if (in.rresp[3:2] != 2'b00 || in.rdata != '0) begin
           tb_error($sformatf("%s: error beat of %s has RRESP %04b and nonzero data", name(),
                              txn.describe(), in.rresp));

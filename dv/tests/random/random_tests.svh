@@ -266,6 +266,25 @@
         pool_wide(8);
       end
 
+      // Refused requests alone must cause no snoop and no memory traffic
+      "rand_unsupported_only": begin
+        gen_weight[REQ_RAW] = 1;
+        pool_hot();
+        pool_wide(8);
+        gen_requests = 60;
+      end
+
+      // Memory read errors: the requester gets SLVERR and nothing is allocated
+      "rand_memory_errors": begin
+        uc1_mix();
+        set_allow_errors(1'b1);
+        u_mem.set_error_rate(80, 0);
+        pool_hot();
+        pool_wide(24);
+        pool_conflict(NUM_BANKS, NUM_WAYS + 2);
+        gen_requests = 150;
+      end
+
       // Use case 1: loads, stores, upgrades and evictions from every core
       "uc1_hot": begin
         uc1_mix();
@@ -330,7 +349,23 @@
       end
       default: found = 1'b0;
     endcase
-    if (found) run_generators();
+    if (!found) return;
+    run_generators();
+    if (name == "rand_unsupported_only") begin
+      wait_quiet();
+      for (int c = 0; c < NUM_CORES; c++) begin
+        tb_check(l1[c].snoops_answered == 0,
+                 $sformatf("core %0d was snooped %0d times by refused requests", c,
+                           l1[c].snoops_answered));
+      end
+      tb_check(u_mem.read_count + u_mem.write_count == 0,
+               $sformatf("refused requests caused %0d memory reads and %0d writes",
+                         u_mem.read_count, u_mem.write_count));
+    end
+    if (name == "rand_memory_errors") begin
+      tb_check(u_mem.read_error_count > 0, "no memory read error was injected");
+      u_mem.set_error_rate(0, 0);
+    end
   endtask
 
   function automatic void uc1_mix();
