@@ -6,7 +6,7 @@ BUILDS ?= large small
 JOBS ?= 4
 
 DIRECTED_TESTS := read_miss_hit write_hit_miss evict_dirty merge_read_shared nack_wake \
-  victim_reserved snoop_write_back evict_crossing_clean clean_owner clean_unique_lost \
+  victim_reserved snoop_write_back evict_crossing_write clean_owner clean_unique_lost \
   fill_error commit_victim throughput
 DIRECTED_SEEDS := 1 2
 RANDOM_TESTS := random random_narrow random_private random_reset

@@ -494,19 +494,13 @@ module fl2_tb_bank;
   endtask
 
   // A WriteClean merges into the eviction of its line before the owner answers the
-  // back-invalidation, and the owner then writes again and crosses the snoop with a
-  // second WriteClean, which the eviction must wait for
-  task automatic test_evict_crossing_clean();
+  // back-invalidation, and the owner then writes again and crosses the snoop with a second
+  // write of part of the line, which the eviction must wait for and merge on top
+  task automatic evict_crossed(line_addr_t victim, line_addr_t miss, int unsigned way, op_e second);
     way_mask_t [NUM_CORES-1:0] masks;
-    line_addr_t victim;
-    line_addr_t miss;
     int id;
     int first_write;
     int read;
-    int unsigned way;
-    way = 9;
-    victim = line_at(12'h1C1, 33);
-    miss = line_at(12'h1C2, 33);
     masks = all_ways();
     masks[0] = one_way(way);
     commit(masks);
@@ -515,32 +509,41 @@ module fl2_tb_bank;
 
     model.snoop_delay_min[0] = 60;
     model.snoop_delay_max[0] = 60;
+    model.full_strobe_pct = 0;
     first_write = model.issue_write_back(0, victim, OP_WRITE_CLEAN, 0, 1'b1);
     read = model.issue(0, OP_READ_SHARED, miss);
     wait_snoop(0, victim);
     model.release_request(first_write);
     wait_done(first_write);
     run_store(0, victim);
+    model.cross_count = 0;
     model.wb_cross_pct = 100;
-    model.cross_clean_pct = 100;
+    model.cross_clean_pct = second == OP_WRITE_CLEAN ? 100 : 0;
     model.cross_hold = 1'b1;
     while (model.cross_count == 0) @(posedge clk);
     model.wb_cross_pct = 0;
     model.cross_hold = 1'b0;
+    model.full_strobe_pct = 50;
     model.snoop_delay_min[0] = 0;
     model.snoop_delay_max[0] = 12;
 
     // The second write reaches the bank well after the snoop answer
     cycles(40);
-    expect_true(model.requests[read].phase != REQ_DONE, "eviction did not wait for the write");
+    expect_true(model.requests[read].phase != REQ_DONE, $sformatf(
+                "eviction did not wait for the %s", second.name()));
     model.release_request(model.line_request(0, victim));
     wait_done(read);
     drain();
     expect_true(memory_image.exists(victim) && memory_image[victim] == model.shadow_value(victim),
-                "memory lacks the data of the crossing WriteClean");
+                $sformatf("memory lacks the data of the crossing %s", second.name()));
     expect_true(model.find_way(victim) < 0, "victim still in the L2");
     run(1, OP_READ_SHARED, victim, id);
     commit(all_ways());
+  endtask
+
+  task automatic test_evict_crossing_write();
+    evict_crossed(line_at(12'h1C1, 33), line_at(12'h1C2, 33), 9, OP_WRITE_CLEAN);
+    evict_crossed(line_at(12'h1C3, 35), line_at(12'h1C4, 35), 10, OP_WRITE_BACK);
   endtask
 
   task automatic test_clean_owner();
@@ -880,7 +883,7 @@ module fl2_tb_bank;
       "victim_reserved": test_victim_reserved();
       "snoop_write_back": test_snoop_write_back();
       "clean_owner": test_clean_owner();
-      "evict_crossing_clean": test_evict_crossing_clean();
+      "evict_crossing_write": test_evict_crossing_write();
       "clean_unique_lost": test_clean_unique_lost();
       "fill_error": test_fill_error();
       "commit_victim": test_commit_victim();

@@ -44,6 +44,7 @@ package fl2_tb_bank_model_pkg;
     int unsigned wb_cross_pct = 0;
     int unsigned cross_clean_pct = 30;
     bit cross_hold;
+    int unsigned full_strobe_pct = 50;
     int unsigned write_delay_max = 0;
     int unsigned commit_delay_pct = 0;
     int unsigned commit_delay_max = 3;
@@ -413,7 +414,7 @@ package fl2_tb_bank_model_pkg;
       l1_line_t   entry;
       line_strb_t strb;
       entry = l1_line(core, line);
-      strb  = rng.chance(50) ? '1 : (entry.dirty | rng.strobes());
+      strb  = rng.chance(full_strobe_pct) ? '1 : (entry.dirty | rng.strobes());
       if (strb == '0) strb = '1;
       return issue(core, op, line, strb, entry.data, hold, 1'b0, 0, delay);
     endfunction
