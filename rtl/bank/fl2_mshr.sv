@@ -188,9 +188,10 @@ module fl2_mshr
   end
 
   always_comb begin
+    // The MSHR that P2 updates now may be freed by it, so it is never the one named
     busy_idx = '0;
     for (int m = int'(NUM_MSHRS) - 1; m >= 0; m--) begin
-      if (state[m] != M_FREE) begin
+      if (state[m] != M_FREE && !(cmd.cmd != MCMD_NONE && cmd.idx == mshr_idx_t'(m))) begin
         busy_idx = mshr_idx_t'(m);
       end
     end

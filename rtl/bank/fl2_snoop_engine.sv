@@ -57,6 +57,7 @@ module fl2_snoop_engine
   core_mask_t cd_done[NUM_MSHRS];
   core_mask_t awaited[NUM_MSHRS];
   logic [NUM_CORES-1:0] wrote_last;
+  logic [NUM_CORES-1:0] merging;
   mshr_idx_t wrote_mshr[NUM_CORES];
   logic line_data[NUM_MSHRS];
 
@@ -206,12 +207,13 @@ module fl2_snoop_engine
   end
 
   // The ingress drops a write from its pending list in the cycle after our RSP_DONE, so
-  // write_pending in a CR of the merge cycle or the next one still names the merged write
-  // and is ignored. A later write of the same core cannot be pending before the cycle
+  // write_pending in a CR of the merge cycle or the next one, or of any cycle while a
+  // partial write waits for its second pass, still names the merged write and is ignored. A later write of the same core cannot be pending before the cycle
   // after that, because the core first has to see the B of the earlier one.
 
   function automatic logic recent_write(mshr_idx_t m, core_idx_t c);
-    return (wrote_last[c] && wrote_mshr[c] == m) || (cmd_wrote && cmd_idx == m && cmd_port == c);
+    return ((wrote_last[c] || merging[c]) && wrote_mshr[c] == m)
+        || ((cmd_wrote || cmd == MCMD_MERGE_DONE) && cmd_idx == m && cmd_port == c);
   endfunction
 
   // State updates
@@ -238,11 +240,19 @@ module fl2_snoop_engine
       end
       cd_pointer <= '0;
       wrote_last <= '0;
+      merging <= '0;
       for (int unsigned c = 0; c < NUM_CORES; c++) begin
         wrote_mshr[c] <= '0;
       end
     end else begin
-      wrote_last <= cmd_wrote ? cmd_port_mask : '0;
+      // A partial write is answered only after its second pass, which starts the window
+      wrote_last <= (cmd == MCMD_WROTE || (cmd == MCMD_MERGE_DONE && merging[cmd_port]))
+          ? cmd_port_mask : '0;
+      if (cmd == MCMD_MERGE_START) begin
+        merging[cmd_port] <= 1'b1;
+      end else if (cmd == MCMD_MERGE_DONE) begin
+        merging[cmd_port] <= 1'b0;
+      end
       if (cmd_wrote) begin
         wrote_mshr[cmd_port] <= cmd_idx;
       end
