@@ -36,7 +36,9 @@ define_small := +define+FL2_CFG_SMALL
 
 .PHONY: test build $(addprefix build-,$(BUILDS)) clean
 
-test: build
+# Both builds compile side by side, and the tests run in parallel
+test:
+	@$(MAKE) --no-print-directory -j2 build
 	@./run_tests.sh "$(BUILD_DIR)" "$(BUILDS)" "$(DIRECTED_TESTS)" "$(DIRECTED_SEEDS)" \
 	  "$(RANDOM_TESTS)" "$(RANDOM_SEEDS)" known_issues.txt $(JOBS)
 
