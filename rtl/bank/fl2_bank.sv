@@ -205,7 +205,12 @@ module fl2_bank
   wb_idx_t d_wb_entry;
   logic d_to_stage;
   logic d_merge;
+  logic d_base_wb;
   logic d_blend;
+  logic wb_read;
+  wb_idx_t wb_read_entry;
+  logic wb_merge_pending;
+  line_data_t wb_merge_line;
   logic d_base_line;
   line_data_t d_data;
   line_strb_t d_strb;
@@ -251,6 +256,9 @@ module fl2_bank
       .staging(staging),
       .mshr_cmd(mshr_cmd),
       .wb_alloc(wb_alloc),
+      .wb_read(wb_read),
+      .wb_read_entry(wb_read_entry),
+      .wb_merge_pending(wb_merge_pending),
       .p2_valid(p2_valid),
       .p2_line(p2_line),
       .p2_port(p2_port),
@@ -271,6 +279,7 @@ module fl2_bank
       .d_wb_entry(d_wb_entry),
       .d_to_stage(d_to_stage),
       .d_merge(d_merge),
+      .d_base_wb(d_base_wb),
       .d_blend(d_blend),
       .d_base_line(d_base_line),
       .d_data(d_data),
@@ -310,11 +319,13 @@ module fl2_bank
       .d_wb_entry(d_wb_entry),
       .d_to_stage(d_to_stage),
       .d_merge(d_merge),
+      .d_base_wb(d_base_wb),
       .d_blend(d_blend),
       .d_base_line(d_base_line),
       .d_data(d_data),
       .d_strb(d_strb),
       .staging(staging),
+      .wb_line(wb_merge_line),
       .data_rdata(arr.data_rdata),
       .data_rd_single(arr.data_rd_single),
       .data_rd_double(arr.data_rd_double),
@@ -424,7 +435,7 @@ module fl2_bank
       .wb_free_idx(wb_free_idx),
       .snp(snp),
       .wb_copied(wb_copied),
-      .wb_port_busy(wb_line_write),
+      .wb_port_busy(wb_line_write || wb_merge_pending),
       .done(snoop_done),
       .cr_data(snoop_cr_data),
       .result(snoop_result),
@@ -445,6 +456,9 @@ module fl2_bank
       .line_write_entry(wb_line_entry),
       .line_write_data(wb_line_data),
       .beat_write(wb_beat),
+      .merge_read(wb_read),
+      .merge_entry(wb_read_entry),
+      .entry_line(wb_merge_line),
       .copied(wb_copied),
       .seal(seal),
       .seal_dirty(seal_dirty),

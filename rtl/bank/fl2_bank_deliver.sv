@@ -26,11 +26,13 @@ module fl2_bank_deliver
     input wb_idx_t d_wb_entry,
     input logic d_to_stage,
     input logic d_merge,
+    input logic d_base_wb,
     input logic d_blend,
     input logic d_base_line,
     input line_data_t d_data,
     input line_strb_t d_strb,
     input line_data_t staging,
+    input line_data_t wb_line,
 
     // Data RAM output
     input line_data_t data_rdata,
@@ -68,6 +70,7 @@ module fl2_bank_deliver
   logic p3_rsp_line;
   wb_idx_t p3_wb_entry;
   logic p3_merge;
+  logic p3_base_wb;
   logic p3_blend;
   logic p3_base_line;
   line_data_t p3_data;
@@ -103,6 +106,7 @@ module fl2_bank_deliver
       p3_wb_entry <= d_wb_entry;
       p3_merge <= d_merge;
       p3_blend <= d_blend;
+      p3_base_wb <= d_base_wb;
       p3_base_line <= d_base_line;
     end
     if (d_merge || d_blend) begin
@@ -120,7 +124,7 @@ module fl2_bank_deliver
   line_data_t result;
 
   assign read_failed = p3_read && (data_rd_double != '0);
-  assign base = p3_base_line ? p3_line : data_rdata;
+  assign base = p3_base_wb ? wb_line : p3_base_line ? p3_line : data_rdata;
   always_comb begin
     result = base;
     if (p3_blend) begin

@@ -63,6 +63,9 @@ module fl2_bank_resolve
     input line_data_t staging,
     output mshr_cmd_t mshr_cmd,
     output wb_alloc_t wb_alloc,
+    output logic wb_read,
+    output wb_idx_t wb_read_entry,
+    output logic wb_merge_pending,
 
     // Handed to P3
     output logic p2_valid,
@@ -85,6 +88,7 @@ module fl2_bank_resolve
     output wb_idx_t d_wb_entry,
     output logic d_to_stage,
     output logic d_merge,
+    output logic d_base_wb,
     output logic d_blend,
     output logic d_base_line,
     output line_data_t d_data,
@@ -245,6 +249,8 @@ module fl2_bank_resolve
   wb_idx_t n_wb_entry;
   logic n_to_stage;
   logic n_merge;
+  logic n_wb_read;
+  logic n_base_wb;
   logic n_blend;
   logic n_base_line;
   logic n_fail;
@@ -297,6 +303,8 @@ module fl2_bank_resolve
     n_wb_entry = '0;
     n_to_stage = 1'b0;
     n_merge = 1'b0;
+    n_wb_read = 1'b0;
+    n_base_wb = 1'b0;
     n_blend = 1'b0;
     n_base_line = 1'b0;
     n_fail = 1'b0;
@@ -328,10 +336,12 @@ module fl2_bank_resolve
             if (p1_op.op inside {OP_WRITE_BACK, OP_WRITE_CLEAN}) begin
               n_rsp_valid = 1'b1;
               if (hit && writer_is_owner) begin
-                n_read = 1'b1;
+                // Merge over the write-back entry, which may already hold earlier writes
+                n_wb_read = 1'b1;
                 n_to_wb = 1'b1;
                 n_wb_entry = p1_cam.victim_wb;
                 n_merge = 1'b1;
+                n_base_wb = 1'b1;
                 n_tag_we = 1'b1;
                 n_entry_we = 1'b1;
                 n_entry = write_entry;
@@ -604,6 +614,8 @@ module fl2_bank_resolve
         n_wb_from_alloc = 1'b0;
         n_to_stage = 1'b0;
         n_merge = 1'b0;
+        n_wb_read = 1'b0;
+        n_base_wb = 1'b0;
         n_rsp_valid = 1'b1;
         n_rsp_kind = RSP_NACK;
         n_rsp_error = 1'b0;
@@ -645,6 +657,8 @@ module fl2_bank_resolve
   wb_idx_t p2_wb_entry;
   logic p2_to_stage;
   logic p2_merge;
+  logic p2_wb_read;
+  logic p2_base_wb;
   logic p2_blend;
   logic p2_base_line;
   logic p2_fail;
@@ -673,6 +687,7 @@ module fl2_bank_resolve
       p2_read <= 1'b0;
       p2_to_wb <= 1'b0;
       p2_to_stage <= 1'b0;
+      p2_wb_read <= 1'b0;
       p2_fail <= 1'b0;
       p2_override <= 1'b0;
       p2_single <= 1'b0;
@@ -690,6 +705,7 @@ module fl2_bank_resolve
       p2_read <= n_read;
       p2_to_wb <= n_to_wb;
       p2_to_stage <= n_to_stage;
+      p2_wb_read <= n_wb_read;
       p2_fail <= n_fail;
       p2_override <= n_override;
       p2_single <= single_error;
@@ -721,6 +737,7 @@ module fl2_bank_resolve
       p2_wb_from_alloc <= n_wb_from_alloc;
       p2_wb_entry <= n_wb_entry;
       p2_merge <= n_merge;
+      p2_base_wb <= n_base_wb;
       p2_blend <= n_blend;
       p2_base_line <= n_base_line;
       p2_data <= p1_data;
@@ -782,6 +799,13 @@ module fl2_bank_resolve
   assign d_wb_entry = p2_wb_from_alloc ? wb_free_idx : p2_wb_entry;
   assign d_to_stage = p2_to_stage;
   assign d_merge = p2_merge;
+  assign d_base_wb = p2_base_wb;
+
+  // Write-back entry read for a merge into an eviction; snoop beats into the buffer wait
+  // until the merged line is back
+  assign wb_read = n_wb_read;
+  assign wb_read_entry = p1_cam.victim_wb;
+  assign wb_merge_pending = n_wb_read || p2_wb_read;
   assign d_blend = p2_blend;
   assign d_base_line = p2_base_line;
   assign d_data = p2_data;

@@ -28,6 +28,9 @@ module fl2_victim
     input wb_idx_t line_write_entry,
     input line_data_t line_write_data,
     input wb_beat_write_t beat_write,
+    input logic merge_read,
+    input wb_idx_t merge_entry,
+    output line_data_t entry_line,
     output logic [WB_ENTRIES-1:0] copied,
 
     // Seal from the MSHRs
@@ -167,13 +170,14 @@ module fl2_victim
   logic rd_issue;
   logic out_pop;
 
-  assign out_pop  = w_valid && w_ready;
-  assign rd_issue = wq_count != '0 && (2'(out_count) + 2'(rd_inflight) - 2'(out_pop)) < 2'd2;
-  assign wq_pop   = rd_issue && rd_beat == beat_idx_t'(BEATS_PER_LINE - 1);
+  assign out_pop = w_valid && w_ready;
+  assign rd_issue = wq_count != '0 && !merge_read
+      && (2'(out_count) + 2'(rd_inflight) - 2'(out_pop)) < 2'd2;
+  assign wq_pop = rd_issue && rd_beat == beat_idx_t'(BEATS_PER_LINE - 1);
 
   always_comb begin
     for (int unsigned b = 0; b < BEATS_PER_LINE; b++) begin
-      ram_rd_en[b] = rd_issue && rd_beat == beat_idx_t'(b);
+      ram_rd_en[b] = merge_read || (rd_issue && rd_beat == beat_idx_t'(b));
     end
   end
 
@@ -184,12 +188,31 @@ module fl2_victim
     ) u_beat_ram (
         .clk(clk),
         .rd_en(ram_rd_en[b]),
-        .rd_addr(wq[wq_head]),
+        .rd_addr(merge_read ? merge_entry : wq[wq_head]),
         .rd_data(ram_rd_data[b]),
         .wr_en(ram_wr_en[b]),
         .wr_addr(ram_wr_addr),
         .wr_data(ram_wr_data[b])
     );
+  end
+
+  // Whole entry for a merge, read in P1 and held for P3
+  logic merge_capture;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      merge_capture <= 1'b0;
+    end else begin
+      merge_capture <= merge_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (merge_capture) begin
+      for (int unsigned b = 0; b < BEATS_PER_LINE; b++) begin
+        entry_line[b*BEAT_W+:BEAT_W] <= ram_rd_data[b];
+      end
+    end
   end
 
   assign w_valid = out_count != '0;
