@@ -16,7 +16,7 @@
   longint unsigned age_limit = 12000;
   bit end_flush = 1'b1;
   bit inclusion_check = 1'b1;
-  int unsigned sweep_interval = 256;
+  int unsigned sweep_interval = 32;
   string case_dir = "tests/cases";
 
   // Reset and watchdog state
@@ -34,6 +34,7 @@
     if ($value$plusargs("max_cycles=%d", value)) max_cycles = value;
     if ($value$plusargs("idle_limit=%d", value)) idle_limit = value;
     if ($value$plusargs("age_limit=%d", value)) age_limit = value;
+    if ($value$plusargs("sweep_interval=%d", value)) sweep_interval = value;
     if ($value$plusargs("case_dir=%s", text)) case_dir = text;
     if ($value$plusargs("error_print_limit=%d", value)) tb_error_print_limit = value;
     if ($value$plusargs("trace=%h", value)) trace_lines[addr_line(addr_t'(value))] = 1'b1;
