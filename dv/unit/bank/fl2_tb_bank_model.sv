@@ -540,6 +540,36 @@ package fl2_tb_bank_model_pkg;
       return failed_fill.exists(line) && failed_fill[line] + 8 >= from;
     endfunction
 
+    // CleanInvalid, MakeInvalid and WriteNoSnoop leave no L1 copy, and the first two no L2
+    // copy either, without allocating on a miss
+    function void check_line_dropped(int id);
+      tb_request_t request;
+      request = requests[id];
+      if (!(request.op inside {OP_CLEAN_INVALID, OP_MAKE_INVALID, OP_WRITE_NOSNOOP})) return;
+      for (int unsigned core = 0; core < NUM_CORES; core++) begin
+        if (effective_state(core, request.line) != L1_I) begin
+          tb_error($sformatf(
+                   "%s finished while core %0d holds the line %s",
+                   request_text(
+                       id
+                   ),
+                   core,
+                   effective_state(
+                       core, request.line
+                   ).name()
+                   ));
+        end
+      end
+      if (request.op == OP_WRITE_NOSNOOP) return;
+      if (find_way(request.line) >= 0) begin
+        tb_error($sformatf("%s finished with the line still in the L2", request_text(id)));
+      end
+      if (last_ar.exists(request.line) && last_ar[request.line] >= request.granted) begin
+        tb_error($sformatf(
+                 "%s read the line from memory at %0d", request_text(id), last_ar[request.line]));
+      end
+    endfunction
+
     // Allocation must stay inside the masks of the cores it could have served
     function way_mask_t allowed_ways(int unsigned core, longint from, longint through);
       way_mask_t result;
@@ -710,6 +740,7 @@ package fl2_tb_bank_model_pkg;
         end
       end
       check_allocation(id);
+      if (!response.error) check_line_dropped(id);
 
       // Read responses may sit in the port for a few cycles, where a snoop can discard them
       if (!op_is_write(request.op) && !request.raw && rng.chance(commit_delay_pct)) begin
