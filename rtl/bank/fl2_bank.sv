@@ -131,7 +131,7 @@ module fl2_bank
       .pass_alloc_wb(pass_req.may_alloc_wb),
       .p1_valid(p1_valid),
       .p1_set(line_set(p1_op.line)),
-      .p1_port(p1_op.pass == PASS_PORT),
+      .p1_wb_family(p1_op.pass == PASS_PORT && op_is_wb_family(p1_op.op)),
       .p1_alloc_wb(p1_alloc_wb),
       .p1_writes_data(p1_writes_data),
       .p1_partial(p1_op.partial),

@@ -27,7 +27,7 @@ module fl2_bank_arb
     // Operations in flight
     input logic p1_valid,
     input set_idx_t p1_set,
-    input logic p1_port,
+    input logic p1_wb_family,
     input logic p1_alloc_wb,
     input logic p1_writes_data,
     input logic p1_partial,
@@ -51,7 +51,8 @@ module fl2_bank_arb
   logic staging_ok;
   logic open;
 
-  assign mshr_needed = (MSHR_COUNT_W + 1)'(p1_valid && p1_port) + (MSHR_COUNT_W + 1)'(p2_alloc_mshr);
+  assign mshr_needed = (MSHR_COUNT_W + 1)'(p1_valid && p1_wb_family)
+      + (MSHR_COUNT_W + 1)'(p2_alloc_mshr);
   assign wb_needed = (WB_COUNT_W + 1)'(p1_valid && p1_alloc_wb) + (WB_COUNT_W + 1)'(p2_alloc_wb);
   assign staging_ok = staging_idle && !(p1_valid && p1_partial) && !(p2_valid && p2_partial);
   assign open = enable && !(p1_valid && p1_writes_data);
@@ -79,16 +80,12 @@ module fl2_bank_arb
       wb_family = op_is_wb_family(port_req[p].op);
       partial = op_writes_data(port_req[p].op) && strb_partial(port_req[p].strb);
       eligible[p] = port_valid[p] && set_free(addr_set(port_req[p].addr)) && !hold_ports;
+      // Other requests never wait here for an MSHR. A woken request may need to reach the
+      // MSHR reserved for it before anything can be freed, so a request that finds no MSHR
+      // in P1 is NACKed instead, and the last free MSHR is kept for write-backs.
       if (wb_family) begin
-        // One MSHR is kept back for write-backs, because an MSHR may be waiting for one
         eligible[p] &= (MSHR_COUNT_W + 1)'(mshr_free) > mshr_needed;
-      end else if (port_req[p].replay) begin
-        // A woken request usually takes over the MSHR it waited on, so it needs no free
-        // one. When all MSHRs are reserved only these requests can release them, and one
-        // that finds no MSHR in P1 is NACKed again.
-        eligible[p] &= (WB_COUNT_W + 1)'(wb_free) > wb_needed;
       end else begin
-        eligible[p] &= (MSHR_COUNT_W + 1)'(mshr_free) > mshr_needed + 1;
         eligible[p] &= (WB_COUNT_W + 1)'(wb_free) > wb_needed;
       end
       if (partial) begin

@@ -218,11 +218,6 @@ module fl2_bank_resolve
   assign entry_owner  = entry.owner_valid ? core_mask_t'(1) << entry.owner : '0;
   assign victim_owner = victim_entry.owner_valid ? core_mask_t'(1) << victim_entry.owner : '0;
 
-  // A new MSHR is left for this operation after the one P2 may take now
-  logic mshr_available;
-
-  assign mshr_available = mshr_free_count > MSHR_COUNT_W'(p2_alloc_mshr);
-
   // Decision
   way_idx_t n_read_way;
   logic n_tag_we;
@@ -264,7 +259,13 @@ module fl2_bank_resolve
   logic passes;
 
   assign is_read_op = p1_op.op inside {OP_READ_SHARED, OP_READ_UNIQUE, OP_READ_NOSNOOP};
-  assign wb_family = op_is_wb_family(p1_op.op);
+  assign wb_family  = op_is_wb_family(p1_op.op);
+
+  // A new MSHR is left for this operation after the one P2 may take now
+  logic mshr_available;
+
+  assign mshr_available = (MSHR_COUNT_W + 1)'(mshr_free_count)
+      > (MSHR_COUNT_W + 1)'(p2_alloc_mshr) + (MSHR_COUNT_W + 1)'(!wb_family);
   assign line_busy = p1_cam.line_hit && !p1_cam.line_reserved;
   assign line_reserved = p1_cam.line_hit && p1_cam.line_reserved;
   assign own_reservation = line_reserved && p1_op.replay && p1_cam.reserved_ports[p1_op.port];
@@ -602,7 +603,8 @@ module fl2_bank_resolve
 
       endcase
 
-      // A woken request that needs a new MSHR while none is left waits again
+      // A request that needs a new MSHR while none is left, besides the one kept for
+      // write-backs, waits for any MSHR to be released
       if (n_mcmd.cmd == MCMD_ALLOC && !n_mcmd.alloc.takeover && !mshr_available && !wb_family) begin
         n_tag_we = row_double != '0;
         n_entry_we = 1'b0;
