@@ -44,6 +44,8 @@ module fl2_tb_apb_host
   apb_addr_t reset_probe_addr = '0;
   apb_data_t reset_probe_data = '0;
   int unsigned reset_accepts = 0;
+  int unsigned reset_access_cycles = 0;
+  logic reset_sampled = 1'b0;
 
   // Status
   int unsigned errors = 0;
@@ -98,11 +100,17 @@ module fl2_tb_apb_host
 
   // Sampling at the rising edge, where the slave sees the phases
   always @(posedge clk) begin
+    // The slave is in reset from the edge after the first one that samples rst_n low
     if (!rst_n) begin
-      if (apb_psel && apb_penable && apb_pready) reset_accepts++;
+      if (reset_sampled && apb_psel && apb_penable) reset_access_cycles++;
+      if (reset_sampled && apb_psel && apb_penable && apb_pready) reset_accepts++;
+      reset_sampled = 1'b1;
       access_done = 1'b0;
       wait_cycles = 0;
-    end else if (apb_psel && apb_penable) begin
+    end else begin
+      reset_sampled = 1'b0;
+    end
+    if (rst_n && apb_psel && apb_penable) begin
       if (apb_pready) begin
         access_done = 1'b1;
         sampled_data = apb_prdata;

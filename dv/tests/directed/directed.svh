@@ -183,6 +183,73 @@
     end
   end
 
+  // Port trace for reducing a failure: +trace_from=<cycle> +trace_to=<cycle> prints every
+  // handshake on the ACE and memory ports in that range
+  longint unsigned trace_from = 0;
+  longint unsigned trace_to = 0;
+  logic [NUM_CORES-1:0] trace_arvalid = '0;
+
+  initial begin
+    longint unsigned value;
+    if ($value$plusargs("trace_from=%d", value)) trace_from = value;
+    if ($value$plusargs("trace_to=%d", value)) trace_to = value;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && monitor_cycle >= trace_from && monitor_cycle < trace_to) begin
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (ace_arvalid[c] && !trace_arvalid[c]) begin
+          $display("trace %0d core %0d AR valid addr %08h", monitor_cycle, c, ace_araddr[c]);
+        end
+        if (ace_arvalid[c] && ace_arready[c]) begin
+          $display("trace %0d core %0d AR id %0d addr %08h snoop %04b len %0d burst %0d",
+                   monitor_cycle, c, ace_arid[c], ace_araddr[c], ace_arsnoop[c], ace_arlen[c],
+                   ace_arburst[c]);
+        end
+        if (ace_rvalid[c] && ace_rready[c]) begin
+          $display("trace %0d core %0d R id %0d resp %04b last %0d data %016h", monitor_cycle, c,
+                   ace_rid[c], ace_rresp[c], ace_rlast[c], ace_rdata[c][63:0]);
+        end
+        if (ace_awvalid[c] && ace_awready[c]) begin
+          $display("trace %0d core %0d AW id %0d addr %08h snoop %03b len %0d", monitor_cycle, c,
+                   ace_awid[c], ace_awaddr[c], ace_awsnoop[c], ace_awlen[c]);
+        end
+        if (ace_wvalid[c] && ace_wready[c] && ace_wlast[c]) begin
+          $display("trace %0d core %0d W last", monitor_cycle, c);
+        end
+        if (ace_bvalid[c] && ace_bready[c]) begin
+          $display("trace %0d core %0d B id %0d resp %02b", monitor_cycle, c, ace_bid[c],
+                   ace_bresp[c]);
+        end
+        if (ace_acvalid[c] && ace_acready[c]) begin
+          $display("trace %0d core %0d AC addr %08h snoop %04b", monitor_cycle, c,
+                   ace_acaddr[c], ace_acsnoop[c]);
+        end
+        if (ace_crvalid[c] && ace_crready[c]) begin
+          $display("trace %0d core %0d CR resp %05b", monitor_cycle, c, ace_crresp[c]);
+        end
+        if (ace_cdvalid[c] && ace_cdready[c] && ace_cdlast[c]) begin
+          $display("trace %0d core %0d CD last", monitor_cycle, c);
+        end
+        if (ace_rack[c]) $display("trace %0d core %0d RACK", monitor_cycle, c);
+        if (ace_wack[c]) $display("trace %0d core %0d WACK", monitor_cycle, c);
+      end
+      trace_arvalid = ace_arvalid & ~ace_arready;
+      if (mem_arvalid && mem_arready) begin
+        $display("trace %0d mem AR id %0d addr %08h", monitor_cycle, mem_arid, mem_araddr);
+      end
+      if (mem_rvalid && mem_rready && mem_rlast) begin
+        $display("trace %0d mem R last id %0d resp %02b", monitor_cycle, mem_rid, mem_rresp);
+      end
+      if (mem_awvalid && mem_awready) begin
+        $display("trace %0d mem AW id %0d addr %08h", monitor_cycle, mem_awid, mem_awaddr);
+      end
+      if (mem_bvalid && mem_bready) begin
+        $display("trace %0d mem B id %0d resp %02b", monitor_cycle, mem_bid, mem_bresp);
+      end
+    end
+  end
+
   `include "test_reset_mid_traffic.svh"
   `include "test_first_cycle_access.svh"
   `include "test_stream_miss.svh"

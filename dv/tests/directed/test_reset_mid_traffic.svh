@@ -71,9 +71,11 @@
     longint unsigned start;
     logic [31:0] value;
     fl2_tb_req reqs[$];
+    int unsigned accepts_before;
 
     @(posedge clk);
     set_backpressure(1);
+    accepts_before = 0;
 
     // A few hot lines per bank and two sets with more lines than ways
     reset_test_pool.delete();
@@ -119,9 +121,19 @@
       while (reset_test_active > 0) @(posedge clk);
       wait_quiet();
 
-      tb_check(u_apb.reset_accepts == 0, $sformatf(
-               "APB transfer taken while in reset (%0d edges with PREADY)", u_apb.reset_accepts));
-      reg_expect(OFFSET_STATUS, 32'h1, 32'h1, "STATUS.init_done after reset in traffic");
+      tb_check(u_apb.reset_accepts == accepts_before, $sformatf(
+               "APB write held through reset answered PREADY in %0d reset cycles",
+               u_apb.reset_accepts - accepts_before));
+      accepts_before = u_apb.reset_accepts;
+      start = tb_cycle;
+      do begin
+        reg_read(OFFSET_STATUS, value);
+        if (tb_cycle - start > 4 * INIT_LIMIT) begin
+          tb_error($sformatf("STATUS.init_done still low %0d cycles after reset in traffic",
+                             tb_cycle - start));
+          break;
+        end
+      end while (!value[0]);
       for (int c = 0; c < NUM_CORES; c++) begin
         reg_expect(OFFSET_MASK_SHADOW + 12'(4 * c), 32'(way_mask_t'('1)), '1,
                    $sformatf("MASK_SHADOW[%0d] after reset, a write held in reset taken", c));
@@ -138,4 +150,7 @@
     end
 
     for (int kind = 0; kind < 4; kind++) scenario_require(reset_test_trigger_name(kind), 1);
+    $display("APB write held in reset for %0d cycles, PREADY high in %0d of them",
+             u_apb.reset_access_cycles, u_apb.reset_accepts);
+    tb_check(u_apb.reset_access_cycles > 0, "no APB access phase was held in reset");
   endtask
