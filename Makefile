@@ -14,7 +14,7 @@ SLANG_FLAGS := --top fl2_top --error-limit=50
 
 export TMPDIR := /tmp
 
-.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top model synth help
+.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top model synth perf-latency perf-bandwidth perf-stream mutants help
 
 all: lint elab test
 
@@ -22,6 +22,10 @@ help:
 	@echo "make lint   Verilator -Wall and slang on the large and small builds"
 	@echo "make elab   Yosys elaboration checks (latches, loops, undriven, multiple drivers)"
 	@echo "make test   unit and top-level tests"
+	@echo "make perf-latency    unloaded read-hit latency (limit 6 cycles)"
+	@echo "make perf-bandwidth  four-core hit bandwidth, large build (limit 85%)"
+	@echo "make perf-stream     streaming-miss throughput, large build"
+	@echo "make mutants         planted one-line faults against their tests"
 	@echo "make model  Murphi protocol models (not part of CI)"
 	@echo "make synth  full-size synthesis of the large build and slow-corner timing (not part of CI)"
 
@@ -56,6 +60,18 @@ test-unit:
 
 test-top:
 	$(MAKE) --no-print-directory -C dv test
+
+perf-latency:
+	$(MAKE) --no-print-directory -C dv test ONLY=test_hit_latency
+
+perf-bandwidth:
+	$(MAKE) --no-print-directory -C dv test ONLY=test_hit_bandwidth
+
+perf-stream:
+	$(MAKE) --no-print-directory -C dv test ONLY=test_stream_miss
+
+mutants:
+	$(MAKE) --no-print-directory -C dv/mutants mutants
 
 model:
 	$(MAKE) --no-print-directory -C model
