@@ -116,6 +116,7 @@ module fl2_bank_resolve
   way_mask_t hit_ways;
   logic hit;
   way_idx_t hit_way;
+  tag_entry_t hit_entry_raw;
   logic single_error;
   logic [SETS_PER_BANK-1:0] failed_sets;
   logic failed;
@@ -141,8 +142,14 @@ module fl2_bank_resolve
       valid_ways[w] = row_raw[w].valid && usable[w];
       hit_ways[w]   = row_raw[w].valid && row_raw[w].tag == tag && usable[w];
     end
-    for (int w = int'(NUM_WAYS) - 1; w >= 0; w--) begin
-      if (hit_ways[w]) hit_way = way_idx_t'(w);
+    // A line sits in one way at most, so the hit way and entry are OR-ed together
+    // rather than picked by priority, which keeps them shallow
+    hit_entry_raw = '0;
+    for (int unsigned w = 0; w < NUM_WAYS; w++) begin
+      if (hit_ways[w]) begin
+        hit_way |= way_idx_t'(w);
+        hit_entry_raw |= row_raw[w];
+      end
     end
   end
 
@@ -191,7 +198,8 @@ module fl2_bank_resolve
   assign line_way = (p1_op.pass inside {PASS_COMPLETE, PASS_BLEND}) ? p1_info.way : hit_way;
   // Without a single-bit error the raw row is the corrected row, so decisions use the
   // raw bits and keep the corrector off the P1 path
-  assign entry = row_raw[line_way];
+  assign entry = (p1_op.pass inside {PASS_COMPLETE, PASS_BLEND}) ? row_raw[p1_info.way]
+      : hit_entry_raw;
 
   fl2_dir u_dir (
       .op(p1_op.op),
