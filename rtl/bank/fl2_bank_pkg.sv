@@ -111,6 +111,7 @@ package fl2_bank_pkg;
     logic miss;
     logic fill_error;
     logic prep;
+    logic drain;
     logic clean_written;
     logic rewritten;
     logic buffered;
@@ -175,6 +176,7 @@ package fl2_bank_pkg;
     logic prep;
     logic merge;
     logic clean_wb;
+    logic drain;
   } mshr_alloc_t;
 
   typedef struct packed {

@@ -495,7 +495,11 @@ module fl2_bank_resolve
             end else if (failed) begin
               n_rsp_valid = 1'b1;
               n_rsp_error = 1'b1;
-            end else if (wb_family || op_is_clean(p1_op.op) || p1_op.op == OP_MAKE_INVALID) begin
+            end else if (op_is_clean(p1_op.op)) begin
+              // Answer once any write-back of the line still on its way to memory is done
+              n_mcmd.cmd = MCMD_ALLOC;
+              n_mcmd.alloc.drain = 1'b1;
+            end else if (wb_family || p1_op.op == OP_MAKE_INVALID) begin
               n_rsp_valid = 1'b1;
             end else if (!victim_ok) begin
               n_rsp_valid = 1'b1;
@@ -543,7 +547,10 @@ module fl2_bank_resolve
           n_tag_we = 1'b1;
           n_entry_we = 1'b1;
           n_rsp_valid = !p1_info.prep;
-          if (p1_info.miss && p1_info.fill_error) begin
+          if (p1_info.drain) begin
+            n_tag_we   = row_double != '0;
+            n_entry_we = 1'b0;
+          end else if (p1_info.miss && p1_info.fill_error) begin
             // Failed fill: drop the reservation, the victim is already gone
             n_entry = '0;
             n_rsp_error = 1'b1;

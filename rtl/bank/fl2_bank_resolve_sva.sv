@@ -14,6 +14,7 @@ module fl2_bank_resolve_sva
     input logic single_error,
     input way_mask_t hit_ways,
     input logic info_miss,
+    input logic info_drain,
     input way_idx_t info_way,
     input way_idx_t hit_way
 );
@@ -29,7 +30,7 @@ module fl2_bank_resolve_sva
   else $error("line found in two ways of one set");
 
   // A completion of a present line finds it where the MSHR holds it
-  assert property (p1_valid && !single_error && p1_pass == PASS_COMPLETE && !info_miss
+  assert property (p1_valid && !single_error && p1_pass == PASS_COMPLETE && !info_miss && !info_drain
                    |-> hit && hit_way == info_way)
   else $error("MSHR %0d completed a line that moved", p1_mshr);
 
@@ -50,6 +51,7 @@ bind fl2_bank_resolve fl2_bank_resolve_sva u_bank_resolve_sva (
     .single_error(single_error),
     .hit_ways(hit_ways),
     .info_miss(p1_info.miss),
+    .info_drain(p1_info.drain),
     .info_way(p1_info.way),
     .hit_way(hit_way)
 );

@@ -111,6 +111,7 @@ module fl2_mshr
   logic fill_last[NUM_MSHRS];
   logic fill_error[NUM_MSHRS];
   logic prep[NUM_MSHRS];
+  logic drain[NUM_MSHRS];
   logic merge[NUM_MSHRS];
   logic clean_wait[NUM_MSHRS];
   logic clean_written[NUM_MSHRS];
@@ -214,7 +215,8 @@ module fl2_mshr
           && stage_mshr == mshr_idx_t'(m) && !stage_merge.standalone;
       fill_done = !miss[m] || fill_last[m];
       ready[m] = state[m] == M_ACTIVE && !merge[m] && !pass_busy[m] && snoop_done[m]
-          && !merge_pending[m] && fill_done && !(clean_wait[m] && !clean_written[m]);
+          && !merge_pending[m] && fill_done && !(clean_wait[m] && !clean_written[m])
+          && !(drain[m] && ar_hold[m]);
       buffered[m] = miss[m] ? !fill_error[m] : snoop_result[m].line_data;
       needs_stage[m] = buffered[m] && !clean_written[m] && !clean_wait[m]
           && op[m] != OP_MAKE_INVALID;
@@ -291,6 +293,7 @@ module fl2_mshr
     pass_info.miss = miss[m];
     pass_info.fill_error = fill_error[m];
     pass_info.prep = prep[m];
+    pass_info.drain = drain[m];
     pass_info.clean_written = clean_written[m];
     pass_info.rewritten = rewritten[m];
     pass_info.buffered = loaded_offer && !merge_offer;
@@ -455,6 +458,7 @@ module fl2_mshr
         fill_last[m] <= 1'b0;
         fill_error[m] <= 1'b0;
         prep[m] <= 1'b0;
+        drain[m] <= 1'b0;
         merge[m] <= 1'b0;
         clean_wait[m] <= 1'b0;
         clean_written[m] <= 1'b0;
@@ -538,7 +542,7 @@ module fl2_mshr
           slot[ci] <= cmd.alloc.slot;
           line[ci] <= cmd.alloc.line;
           way[ci] <= cmd.alloc.way;
-          way_valid[ci] <= 1'b1;
+          way_valid[ci] <= !cmd.alloc.drain;
           miss[ci] <= cmd.alloc.miss;
           victim[ci] <= cmd.alloc.victim;
           victim_tag[ci] <= cmd.alloc.victim_tag;
@@ -547,12 +551,13 @@ module fl2_mshr
           victim_dirty[ci] <= cmd.alloc.victim_dirty;
           victim_sealed[ci] <= 1'b0;
           ar_needed[ci] <= cmd.alloc.miss;
-          ar_hold[ci] <= cmd.alloc.miss && wb_query_hit;
+          ar_hold[ci] <= (cmd.alloc.miss || cmd.alloc.drain) && wb_query_hit;
           ar_hold_idx[ci] <= wb_query_idx;
           fill_beats[ci] <= '0;
           fill_last[ci] <= 1'b0;
           fill_error[ci] <= 1'b0;
           prep[ci] <= cmd.alloc.prep;
+          drain[ci] <= cmd.alloc.drain;
           merge[ci] <= cmd.alloc.merge;
           clean_wait[ci] <= cmd.alloc.clean_wb;
           clean_written[ci] <= 1'b0;
@@ -645,7 +650,8 @@ module fl2_mshr
           state[ci] <= M_RESERVED;
           reserved_ports[ci] <= retire_reserve;
           error_ports[ci] <= cmd.error ? merged_ports[ci] : '0;
-          way_valid[ci] <= !cmd.error && !(op[ci] inside {OP_CLEAN_INVALID, OP_MAKE_INVALID});
+          way_valid[ci] <= !cmd.error && !drain[ci]
+              && !(op[ci] inside {OP_CLEAN_INVALID, OP_MAKE_INVALID});
         end else begin
           state[ci] <= M_FREE;
           way_valid[ci] <= 1'b0;
