@@ -14,6 +14,8 @@ SLANG_FLAGS := --top fl2_top --error-limit=50
 
 export TMPDIR := /tmp
 
+$(shell mkdir -p $(BUILD_DIR)/unit-logs)
+
 .PHONY: all lint lint-verilator lint-slang elab test test-unit test-top model synth perf-latency perf-bandwidth perf-stream mutants help
 
 all: lint elab test
@@ -53,10 +55,18 @@ elab:
 
 test: test-unit test-top
 
+UNIT_DIRS := $(sort $(patsubst %/Makefile,%,$(wildcard dv/unit/*/Makefile)))
+JOBS ?= $(shell nproc)
+
+# Every unit runs even when one fails, so one report shows them all
 test-unit:
-	@for dir in $(sort $(dir $(wildcard dv/unit/*/Makefile))); do \
-	  $(MAKE) --no-print-directory -C $$dir test; \
-	done
+	@$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target $(addprefix run-,$(UNIT_DIRS))
+
+$(addprefix run-,$(UNIT_DIRS)): run-%:
+	@$(MAKE) --no-print-directory -C $* test > $(BUILD_DIR)/unit-logs/$(notdir $*).log 2>&1 \
+	  && echo "unit $(notdir $*): PASS" \
+	  || { echo "unit $(notdir $*): FAIL, log $(BUILD_DIR)/unit-logs/$(notdir $*).log"; \
+	       tail -30 $(BUILD_DIR)/unit-logs/$(notdir $*).log; exit 1; }
 
 test-top:
 	$(MAKE) --no-print-directory -C dv test
