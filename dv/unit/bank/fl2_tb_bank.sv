@@ -546,6 +546,38 @@ module fl2_tb_bank;
     evict_crossed(line_at(12'h1C3, 35), line_at(12'h1C4, 35), 10, OP_WRITE_BACK);
   endtask
 
+  // CleanShared and CleanInvalid that miss while the line's write-back is still on its way
+  // to memory must wait for its B
+  task automatic clean_behind_write_back(line_addr_t victim, line_addr_t miss, int unsigned way,
+                                         op_e clean);
+    way_mask_t [NUM_CORES-1:0] masks;
+    int id;
+    int read;
+    int cleaner;
+    masks = all_ways();
+    masks[0] = one_way(way);
+    commit(masks);
+    run(0, OP_READ_UNIQUE, victim, id);
+    run_store(0, victim);
+    u_mem.w_ready_pct = 5;
+    u_mem.latency_min = 60;
+    u_mem.latency_max = 60;
+    read = model.issue(0, OP_READ_SHARED, miss);
+    while (count_of(model.aw_count, victim) == 0) @(posedge clk);
+    cleaner = model.issue(1, clean, victim);
+    wait_done(cleaner);
+    wait_done(read);
+    u_mem.w_ready_pct = 80;
+    u_mem.latency_min = 20;
+    drain();
+    commit(all_ways());
+  endtask
+
+  task automatic test_clean_after_evict();
+    clean_behind_write_back(line_at(12'h1D1, 37), line_at(12'h1D2, 37), 11, OP_CLEAN_SHARED);
+    clean_behind_write_back(line_at(12'h1D3, 39), line_at(12'h1D4, 39), 12, OP_CLEAN_INVALID);
+  endtask
+
   task automatic test_clean_owner();
     line_addr_t line;
     int id;
@@ -883,6 +915,7 @@ module fl2_tb_bank;
       "victim_reserved": test_victim_reserved();
       "snoop_write_back": test_snoop_write_back();
       "clean_owner": test_clean_owner();
+      "clean_after_evict": test_clean_after_evict();
       "evict_crossing_write": test_evict_crossing_write();
       "clean_unique_lost": test_clean_unique_lost();
       "fill_error": test_fill_error();

@@ -39,7 +39,10 @@ module fl2_tb_bank_env
     sample.mem_r_last = mem_monitor.r_last;
     sample.mem_aw_valid = mem_monitor.aw_valid;
     sample.mem_aw_ready = mem_monitor.aw_ready;
+    sample.mem_aw_id = mem_monitor.aw_id;
     sample.mem_aw_line = mem_monitor.aw_line;
+    sample.mem_b_valid = mem_monitor.b_valid;
+    sample.mem_b_id = mem_monitor.b_id;
     model.step(sample, !rst_n);
 
     req.valid <= model.drive_req_valid;

@@ -27,7 +27,10 @@ package fl2_tb_bank_model_pkg;
     logic mem_r_last;
     logic mem_aw_valid;
     logic mem_aw_ready;
+    wb_idx_t mem_aw_id;
     line_addr_t mem_aw_line;
+    logic mem_b_valid;
+    wb_idx_t mem_b_id;
   } bank_sample_t;
 
   // A class rather than module functions, because the simulator inlines module functions
@@ -108,8 +111,12 @@ package fl2_tb_bank_model_pkg;
     int unsigned aw_count[line_addr_t];
     longint last_ar[line_addr_t];
     longint last_aw[line_addr_t];
+    line_addr_t write_line[int];
+    int unsigned writes_open[line_addr_t];
     longint failed_fill[line_addr_t];
     bit may_fail[int];
+    mshr_idx_t failed_mshr[line_addr_t];
+    bit failed_mergeable[line_addr_t];
     bit fill_error[int];
     core_mask_t alloc_cores[line_addr_t];
     longint alloc_start[line_addr_t];
@@ -570,6 +577,12 @@ package fl2_tb_bank_model_pkg;
       end
     endfunction
 
+    // Requests that may allocate a line on a miss
+    function bit allocating(op_e op);
+      return op inside {OP_READ_SHARED, OP_READ_UNIQUE, OP_READ_NOSNOOP, OP_CLEAN_UNIQUE,
+                        OP_MAKE_UNIQUE, OP_WRITE_NOSNOOP};
+    endfunction
+
     // Allocation must stay inside the masks of the cores it could have served
     function way_mask_t allowed_ways(int unsigned core, longint from, longint through);
       way_mask_t result;
@@ -588,7 +601,7 @@ package fl2_tb_bank_model_pkg;
       way_mask_t allowed;
       int way;
       request = requests[id];
-      if (!alloc_cores.exists(request.line)) return;
+      if (!alloc_cores.exists(request.line) || !allocating(request.op)) return;
       way = find_way(request.line);
       if (request.error) begin
         if (way >= 0) begin
@@ -675,6 +688,15 @@ package fl2_tb_bank_model_pkg;
         requests[id].phase = REQ_NACKED;
         requests[id].nacks++;
         requests[id].nack_mshr = response.mshr;
+
+        // A read that merges onto a fill just after its last beat still fails with it
+        if (request.op inside {OP_READ_SHARED, OP_READ_NOSNOOP} && fill_failed_since(
+                request.line, request.granted
+            ) && failed_mshr.exists(
+                request.line
+            ) && failed_mshr[request.line] == response.mshr && failed_mergeable[request.line]) begin
+          may_fail[id] = 1'b1;
+        end
         nack_count++;
         tb_trace(request.line, $sformatf("NACK on MSHR %0d for %s", response.mshr, request_text(id)
                  ));
@@ -725,6 +747,12 @@ package fl2_tb_bank_model_pkg;
                    )
                    ));
         end
+      end
+      if (!response.error && request.op inside {OP_CLEAN_SHARED, OP_CLEAN_INVALID} &&
+          writes_open.exists(
+              request.line
+          )) begin
+        tb_error($sformatf("%s answered before the B of the line's write-back", request_text(id)));
       end
       if (!response.error && request.op inside {OP_CLEAN_SHARED, OP_CLEAN_INVALID}) begin
         if (!shadow_accepts(request.line, memory_read(request.line), request.granted, cycle)) begin
@@ -1111,10 +1139,12 @@ package fl2_tb_bank_model_pkg;
       end
       if (owner < 0) return;
       may_fail[owner] = 1'b1;
-      if (!(requests[owner].op inside {OP_READ_SHARED, OP_READ_NOSNOOP})) return;
+      failed_mshr[line] = mshr;
+      failed_mergeable[line] = requests[owner].op inside {OP_READ_SHARED, OP_READ_NOSNOOP};
+      if (!failed_mergeable[line]) return;
       foreach (outstanding[id]) begin
-        if (requests[id].line == line && requests[id].phase == REQ_NACKED &&
-            requests[id].nack_mshr == mshr &&
+        if (requests[id].line == line && (requests[id].phase == REQ_BANK ||
+            (requests[id].phase == REQ_NACKED && requests[id].nack_mshr == mshr)) &&
             requests[id].op inside {OP_READ_SHARED, OP_READ_NOSNOOP}) begin
           may_fail[id] = 1'b1;
         end
@@ -1140,7 +1170,9 @@ package fl2_tb_bank_model_pkg;
         start = cycle;
         foreach (outstanding[id]) begin
           // A partial write or merge may already have been NACKed by the time its fill goes out
-          if (requests[id].line == in.mem_ar_line && requests[id].attempts > 0) begin
+          if (requests[id].line == in.mem_ar_line && requests[id].attempts > 0 && allocating(
+                  requests[id].op
+              )) begin
             cores[requests[id].port] = 1'b1;
             if (requests[id].first_granted < start) start = requests[id].first_granted;
           end
@@ -1162,7 +1194,19 @@ package fl2_tb_bank_model_pkg;
         aw_count[in.mem_aw_line] = aw_count.exists(in.mem_aw_line) ? aw_count[in.mem_aw_line] + 1 :
             1;
         last_aw[in.mem_aw_line] = cycle;
+        write_line[int'(in.mem_aw_id)] = in.mem_aw_line;
+        writes_open[in.mem_aw_line] = writes_open.exists(in.mem_aw_line) ?
+            writes_open[in.mem_aw_line] + 1 : 1;
         tb_trace(in.mem_aw_line, "AW");
+      end
+      if (in.mem_b_valid && write_line.exists(int'(in.mem_b_id))) begin
+        if (writes_open[write_line[int'(in.mem_b_id)]] <= 1) begin
+          writes_open.delete(write_line[int'(in.mem_b_id)]);
+        end else begin
+          writes_open[write_line[int'(in.mem_b_id)]]--;
+        end
+        tb_trace(write_line[int'(in.mem_b_id)], "B");
+        write_line.delete(int'(in.mem_b_id));
       end
     endfunction
 
@@ -1603,7 +1647,11 @@ package fl2_tb_bank_model_pkg;
       alloc_start.delete();
       fill_line.delete();
       fill_error.delete();
+      write_line.delete();
+      writes_open.delete();
       may_fail.delete();
+      failed_mshr.delete();
+      failed_mergeable.delete();
       for (int unsigned port = 0; port < NUM_CORES; port++) begin
         send_queue[port].delete();
         presenting[port] = -1;
