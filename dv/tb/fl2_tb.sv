@@ -131,6 +131,7 @@ module fl2_tb;
   `include "fl2_tb_env.svh"
   `include "fl2_tb_check.svh"
   `include "fl2_tb_case.svh"
+  `include "fl2_tb_selftest.svh"
   `include "random_tests.svh"
   `include "directed.svh"
 
@@ -149,6 +150,7 @@ module fl2_tb;
     if (test_name.len() > 5 && test_name.substr(0, 4) == "case_") begin
       run_case(test_name.substr(5, test_name.len() - 1), found);
     end
+    if (!found) run_selftest(test_name, found);
     if (!found) run_random(test_name, found);
     if (!found) run_directed(test_name, found);
     if (!found) begin

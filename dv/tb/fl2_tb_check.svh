@@ -27,9 +27,10 @@
     ace_s2m_t sampled;
     tb_cycle++;
     if (!rst_n) begin
+      // A request made in the step that releases reset is kept for the next edge
       for (int c = 0; c < NUM_CORES; c++) begin
         if (reset_seen) l1[c].check_reset(sample_core(c));
-        l1[c].reset();
+        if (in_reset) l1[c].reset();
       end
       reset_seen = 1'b1;
       cycles_since_reset = 0;

@@ -339,6 +339,24 @@
         pool_conflict(NUM_BANKS, NUM_WAYS + 2);
         gen_requests = 300;
       end
+      "uc1_stress": begin
+        uc1_mix();
+        gen_weight[REQ_READ_NOSNOOP] = 4;
+        gen_weight[REQ_WRITE_NOSNOOP] = 3;
+        gen_weight[REQ_CLEAN_SHARED] = 2;
+        gen_weight[REQ_CLEAN_INVALID] = 2;
+        gen_weight[REQ_MAKE_INVALID] = 1;
+        gen_make_unique_pct = 40;
+        set_backpressure(2);
+        set_snoop_delay(-1, 0, 40);
+        set_ids(-1, 0, 1, 0, 1);
+        set_shapes(-1, 40, 16);
+        gen_in_flight = 14;
+        gen_gap_max = 2;
+        pool_hot();
+        pool_conflict(NUM_BANKS, NUM_WAYS + 3);
+        gen_requests = 300;
+      end
       "uc1_reset": begin
         uc1_mix();
         gen_weight[REQ_WRITE_NOSNOOP] = 2;
