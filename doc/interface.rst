@@ -432,7 +432,7 @@ APB4 slave port
    * - ``apb_pstrb``
      - in
      - 4
-     - Ignored, every write writes all 32 bits
+     - Byte strobes, honoured on writes
    * - ``apb_pprot``
      - in
      - 3
@@ -444,7 +444,7 @@ APB4 slave port
    * - ``apb_pready``
      - out
      - 1
-     - Transfer done, the host must accept wait states
+     - Low in reset and in the first cycle after it, high otherwise
    * - ``apb_pslverr``
      - out
      - 1
@@ -479,8 +479,11 @@ parallel, starting in the first cycle with ``rst_n`` high. It writes every
 entry invalid with correct check bits, which is the all-zero code word. It
 ends ``SETS_PER_BANK`` cycles later (64 in the large build, 128 in the small
 one), and ``STATUS.init_done`` and the ready outputs rise no later than
-``SETS_PER_BANK + 4`` cycles after ``rst_n`` rises. The APB slave answers from
-the first cycle after reset.
+``SETS_PER_BANK + 4`` cycles after ``rst_n`` rises.
+
+The APB slave takes a transfer whose setup phase is in the first cycle after
+reset. ``apb_pready`` is low in reset and in that first cycle and high from
+then on, so every transfer after reset completes without a wait state.
 
 A request presented in the first cycle after reset is held by its low ready
 until initialisation ends and then proceeds normally. Because every tag entry
@@ -665,7 +668,9 @@ with ``ace_rlast`` high and ``ace_rdata`` zero.
      - Data, RRESP[3:2] = 00
    * - WriteNoSnoop
      - CleanInvalid to every holder
-     - Bytes with strobe high written, line L2-dirty, holders empty
+     - Bytes with strobe high written, line L2-dirty, holders empty. A miss
+       allocates and reads the line from memory before the write is
+       applied.
      - BRESP OKAY
    * - WriteBack
      - none
@@ -683,13 +688,20 @@ with ``ace_rlast`` high and ``ace_rdata`` zero.
 
 Notes on the table:
 
-* A WriteBack or WriteClean from a core that is not the owner, and that no
-  pending snoop of the line is waiting on, is a protocol error. Its W beats
-  are taken, it is answered OKAY, and its data is dropped. A legal L1 never
-  does this.
+* A WriteBack or WriteClean from a core that is not the recorded owner when
+  the bank takes it is answered OKAY and changes nothing. Its W beats are
+  taken and dropped. The owner's own write is taken even while the line is
+  being snooped, so a legal L1 never sees this.
 * Evict has no W beats. The block accepts it on AW alone.
-* A WriteNoSnoop miss may or may not read the line from memory before the
-  merge. Tests must not depend on which.
+* A CleanShared or CleanInvalid that misses while a write-back of the line
+  is pending to memory is answered only after that write-back has its B.
+* A write that merges into a CleanShared after the copy for memory was taken
+  is kept, and the line is L2-dirty again when the CleanShared is answered.
+  For example, X is L2-dirty and core 1 holds it UniqueClean. Core 0 sends
+  CleanShared X, and core 1 stores to X and writes it back while the clean
+  waits for its B.
+  Memory then holds the value before the store and the L2 the value after
+  it.
 * After MakeInvalid, the value of the line is the one memory held before, so
   the testbench treats the line as undefined until it is written again.
 * For ReadNoSnoop with SIZE below 4, byte lanes outside the transfer carry no
@@ -699,7 +711,11 @@ Notes on the table:
   CleanInvalid promise that memory is up to date.
 
 Snoop data is used as follows. CD data always replaces the L2 copy, and it
-makes the line L2-dirty when the response has PassDirty = 1. A response with
+makes the line L2-dirty when the response has PassDirty = 1. When a merged
+write and snoop data meet in one transaction, the later arrival at the bank
+wins. The bytes of a write that merges after the last answer with data
+override that data, and an answer with data that arrives after a merged write
+replaces the whole line. A response with
 IsShared = 0 or PassDirty = 1 clears the owner, and IsShared = 0 also clears
 the core from the holders. A response with IsShared = 1 and DataTransfer = 0
 from the owner means one of two things. If that core has a WriteBack or
@@ -715,9 +731,10 @@ writer.
 Errors and unsupported requests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-An unsupported or malformed request changes no state, sends no snoop and
-causes no memory traffic. It is answered SLVERR with the beat count it asked
-for:
+An unsupported or malformed request is answered by its port and never
+reaches a bank, so it changes no state, sends no snoop and causes no memory
+traffic. It is answered SLVERR with the beat count it asked for, in its
+place in the per-ID order:
 
 * a read with ARBAR not zero, ARSNOOP equal to 1110 or 1111 (DVM), or
   ARSNOOP equal to one of the dataless codes (1000, 1001, 1011, 1100, 1101)
@@ -733,10 +750,15 @@ addition, the following give SLVERR:
 * a memory read error while filling the line, for the requester and for
   every request merged onto that fill, with no allocation,
 * a request that misses in a set marked failed by a tag double-bit error
-  (`Array errors`_), until the next reset,
+  (`Array errors`_), until the next reset, WriteBack, WriteClean, Evict,
+  CleanShared and CleanInvalid included,
+* a miss in a set where the requester may use no way and no transaction
+  holds a way, which only an empty allocation mask can cause and which a
+  commit never accepts,
 * the data-error cases of `Array errors`_.
 
-An SLVERR response never changes the directory.
+An SLVERR response never changes the directory. ``ace_rresp[3]`` (IsShared)
+is set only on an OKAY response to ReadShared.
 
 Flow control and ordering per port
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -751,11 +773,12 @@ order, and no beat of another response is sent between them, although
 A port holds up to ``READ_SLOTS`` reads (dataless requests included) and
 ``WRITE_BUFS`` writes in flight, and holds its ready low when it is full or
 busy. One write buffer entry per port is reserved for WriteBack, WriteClean
-and Evict, so WriteNoSnoop can occupy at most ``WRITE_BUFS - 1`` entries. The
-class is chosen from AWSNOOP when the AW is accepted, and a buffered
-WriteBack, WriteClean or Evict may be dispatched past WriteNoSnoops that are
-blocked. The block may hold ``ace_wready`` low until the AW of the burst has
-been accepted.
+and Evict, so every other write, unsupported ones included, can occupy at
+most ``WRITE_BUFS - 1`` entries. The class is chosen from AWSNOOP when the AW
+is accepted, and a buffered WriteBack, WriteClean or Evict may be dispatched
+past WriteNoSnoops that are blocked. ``ace_wready`` stays low until the AW of
+the burst has been accepted, so an L1 must not hold back AW until its W beats
+are taken.
 
 The port sends at most one request per line to the banks at a time, for
 NoSnoop traffic too. Two writes from one port to one line take effect in AW
@@ -767,7 +790,8 @@ Snoops
 ------
 
 The block issues four snoop types. ``ace_acaddr`` is always line aligned and
-every snoop asks about a whole line.
+every snoop asks about a whole line. A core gets at most one AC every two
+cycles.
 
 .. list-table::
    :header-rows: 1
@@ -804,6 +828,10 @@ The block reserves room for the data before it sends a snoop, so it never
 waits for anything the L1 is waiting for before it accepts CR and CD. It may
 still hold ``ace_crready`` or ``ace_cdready`` low for a few cycles.
 
+CD may come before its CR. The block takes one whole CD burst ahead of its
+CR, and if the L1 sends CD for a second snoop before either CR,
+``ace_cdready`` stays low until the first CR has been taken.
+
 L1 obligations
 ~~~~~~~~~~~~~~
 
@@ -824,6 +852,8 @@ The block relies on the following from each L1, in addition to the ACE rules.
 * The Error bit of CRRESP is zero. The block does not use it.
 * The L1 answers every snoop without waiting for any of its own outstanding
   transactions.
+* The L1 sends a CR without waiting for ``ace_cdready``, because the block
+  may take the CD of a later snoop only after an earlier CR.
 * Atomic sequences are resolved inside the L1 while it holds the line
   unique, because the block never answers EXOKAY.
 * A core whose copy is invalidated by a snoop while its CleanUnique or
@@ -894,6 +924,19 @@ line ahead of it.
      - The owner was clean, the L2 copy is used, nothing is awaited
    * - Snoop meets an unsent read response of the snooped core for the line
      - Response discarded and read repeated (see above)
+   * - ReadShared or ReadNoSnoop meets a ReadShared or ReadNoSnoop fill of
+       the line
+     - Waits for the fill, then hits, ahead of other waiting requests. If
+       the fill fails it is answered SLVERR.
+   * - WriteNoSnoop meets holders of the line, or misses
+     - The holders are snooped or the line is filled first, and the write is
+       applied afterwards, ahead of other waiting requests
+   * - CleanShared or CleanInvalid misses while a write-back of the line is
+       pending to memory
+     - Answered after the B of the write-back
+   * - WriteBack or WriteClean merges into a CleanShared of the line
+     - The write is kept in the L2 and the line stays L2-dirty (see the
+       notes on the outcome table)
    * - Request to a line that is being evicted
      - The request waits until the eviction has ended, then misses and
        refetches the line. Its memory read waits for the B of the
@@ -1114,10 +1157,12 @@ no check bits. Neither is part of the back-door format.
 Array errors
 ~~~~~~~~~~~~
 
-The codes, correction on read and the handling of tag errors are built. The
-data double-bit handling, the lost-line list, the scrubber, the error log and
-the interrupts are planned, and the behaviour listed for them is what they
-will do.
+The codes, correction on read and the handling of tag errors are built, and a
+double-bit data error found by a read or a partial write is answered SLVERR.
+The refetch of a clean line, the write-back of corrected data, the lost-line
+list, the scrubber, the error log and the error interrupts are planned, and
+the behaviour listed for them is what they will do. Until the log is built no
+array error is visible in a register or an interrupt.
 
 .. list-table::
    :header-rows: 1
@@ -1143,18 +1188,21 @@ will do.
      - Corrected data is delivered, the corrected line is written back by a
        second pass that holds the line, logged, corrected interrupt
      - Correction built, rest planned
-   * - Double-bit error, clean line
+   * - Double-bit error, clean line, on a read
      - The line is refetched from memory and the request completes normally.
-       Logged.
-     - Planned
+       Logged. Until the refetch is built the read is answered as for an
+       L2-dirty line.
+     - SLVERR built, refetch planned
    * - Double-bit error, L2-dirty line, on a read
      - Every beat is SLVERR, the line is left in place so later reads fail
        too, logged, uncorrectable interrupt
-     - Planned
+     - Built, log and interrupt planned
    * - Double-bit error in a word that a partial write merges into
      - A failed word is never re-encoded. An L2-dirty line fails the write
        with SLVERR. A clean line is refetched and the write then merged.
-     - Planned
+       Until the refetch is built a clean line also fails the write with
+       SLVERR.
+     - SLVERR built, refetch planned
    * - Double-bit error in a dirty line being evicted, walked or cleaned
      - The line is not written to memory. Its address goes on the bank's
        lost-line list, and reads of it are answered SLVERR until software
@@ -1170,7 +1218,9 @@ Registers
 
 Registers are 32 bits at 12-bit byte offsets. Unmapped offsets and bits read
 zero, writes to them and to read-only fields are ignored, and PSLVERR is
-always low. W1C fields clear when written with 1. Per-core registers of cores
+always low. A write changes only the bytes whose ``apb_pstrb`` bit is set,
+and a byte with its strobe low counts as zero for W1C and write-only fields.
+W1C fields clear when written with 1. Per-core registers of cores
 at or above ``NUM_CORES`` read zero and ignore writes, and way-mask bits at or
 above ``NUM_WAYS`` read zero. The State column says whether the register is
 in the current RTL (built) or belongs to later work (planned). A planned
@@ -1475,7 +1525,9 @@ Built registers
      - W1C, RW
      - Maintenance done, rejected
 
-A commit takes the shadow masks of every core together. It is rejected, and
+A commit takes a copy of the shadow masks of every core when it is accepted,
+so later writes to ``MASK_SHADOW`` do not change it. An accepted commit clears
+``done`` and ``rejected``. A commit is rejected, and
 the active masks stay as they were, if any core below ``NUM_CORES`` would be
 left with no allowed way that is neither retired nor retiring, or if it is
 written while an earlier commit is still busy. Otherwise ``busy`` is high
@@ -1702,8 +1754,7 @@ The test signals it measures are ``ace_rvalid`` with ``ace_rready`` held high.
      - At least 85% of 4 beats per cycle, that is 3.4 beats per cycle
    * - Commit stall
      - Commits while other cores run miss traffic
-     - No request delayed by more than 16 cycles by a commit (one bubble
-       per bank)
+     - No request delayed by more than 16 cycles by a commit (a few cycles)
    * - Way retirement, large build (planned)
      - Use case 1 traffic on every core, one way retired
      - ``RETIRE_STATUS.done`` within 2,000 cycles of the APB write
