@@ -32,53 +32,75 @@ Units
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 28 16 36
+   :widths: 18 30 14 38
 
    * - Unit
      - Modules (``fl2_`` prefix)
      - Instances, large
      - Job
    * - Ingress
-     - ingress
+     - ingress, ingress_read, ingress_write, ingress_dispatch, rr_pick
      - one per port
-     - AR, AW and W acceptance, bank steering, read slots, write buffers,
-       per-ID R and B order, RACK and WACK tracking, replay
+     - AR and AW decode, read slots with line buffers, write buffers, per-ID
+       R and B order, RACK and WACK tracking, dispatch of one request per
+       line to its bank, local SLVERR answers, replay
+   * - Snoop port
+     - snoop_port
+     - one per core
+     - Merges the snoops of every bank onto AC, routes CR and CD back, holds
+       snoops to lines the core may not be snooped on yet
    * - Bank pipeline
-     - bank, bank_pipe, bank_arb, plru
+     - bank, bank_pkg, bank_arb, bank_lookup, bank_resolve, bank_deliver,
+       plru, dir
      - one per bank
-     - Arbitration, tag and directory lookup, same-set blocking, victim
-       choice, responses
-   * - Directory and snoop engine
-     - dir, snoop_engine, snoop_port
-     - engine per bank, port per core
-     - Directory next state, snoop fan-out, CR and CD collection
+     - Arbitration, P0 to P3, same-set blocking, directory next state,
+       victim choice within the allowed ways, responses, mask commit
    * - MSHR tracker
      - mshr
      - one per bank
-     - Line CAM, one transaction per line, merging, waiters and wake-ups,
-       way reservations, line buffer
+     - Line CAM, one transaction per line, merged readers, waiters and
+       wake-ups, way reservations, line buffer and staging register
+   * - Snoop engine
+     - snoop_engine
+     - one per bank
+     - Snoop fan-out per MSHR, CR and CD collection, the wait for a write
+       named in a snoop answer
    * - Victim path
      - victim, axi_master
      - victim per bank, one master
-     - Back-invalidation, write-back buffer, AXI arbitration, read against
-       pending write-back check
+     - Write-back buffer, hold of fills behind a pending write-back of the
+       line, AXI4 arbitration between banks, W in AW order
    * - Array controller
-     - array_ctrl, secded_enc, secded_dec, scrubber, err_log
-     - one per bank, one log
-     - RAMs behind wrappers, SECDED, correction, scrubbing and logging
-   * - Reconfiguration and maintenance
-     - reconfig, way_walker
-     - one engine, walker per bank
-     - Shadow masks, per-bank commit, retirement, maintenance walks
+     - array_ctrl, secded_enc, secded_dec, secded_pkg
+     - one per bank
+     - Tag and data RAMs, SECDED encode and decode, tag initialisation
+   * - RAM wrappers
+     - sram_1p, sram_2p
+     - per array
+     - Map arrays onto IHP SG13G2 macros or flops
    * - Registers
      - regs
      - one
-     - APB4 slave, register file, interrupts
+     - APB4 slave, register file, commit sequencing, interrupts
+   * - Top level
+     - top
+     - one
+     - Wiring and the request and response crossbars between ports and
+       banks
 
 Units talk through the SystemVerilog interfaces in ``rtl/if``, and the top
-level ``fl2_top`` has flat ports. Every unit is written for the large, small
-and formal builds. The formal build has one bank and two cores, so nothing may
-assume more than one bank or more than two cores.
+level ``fl2_top`` has flat ports. Inside a bank the modules are connected by
+packed structs of ``fl2_bank_pkg`` instead. Every unit is written for the
+large, small and formal builds. The formal build has one bank and two cores,
+so nothing may assume more than one bank or more than two cores.
+
+Several parts of the plan are not built yet and have no module: way
+retirement and the way walker, the set/way and address-range maintenance
+operations, the scrubber, the error log and the lost-line list. Where they
+will sit is described below, each marked planned. Until they exist the
+retired-way mask in the banks is tied to zero, the pool of MSHRs for internal
+work is not used, and the error events that each bank registers are read by
+nothing.
 
 Arrays and macros
 -----------------
@@ -115,7 +137,9 @@ flops, because the flow refuses to infer a memory over that size.
 The small build has the same data array (128 sets of 8 ways is again 1,024
 rows), a 128-row tag array of 240 bits, and line buffers small enough for
 flops. The tag two-port macro has a read port for lookups and a write port
-for updates, so a lookup never waits for a tag write. The data macro takes
+for updates, so a lookup never waits for a tag write. A read of a row in the
+cycle that row is written returns undefined data (the macro model returns
+random data), so the bank must never read a tag row while writing it. The data macro takes
 7.35 ns from clock to output at the slow corner, so its output goes straight
 into a register and decoding happens a cycle later.
 
@@ -123,20 +147,38 @@ Ingress
 -------
 
 Each port has ``READ_SLOTS`` read slots and ``WRITE_BUFS`` write buffer
-entries. A read slot holds a whole line, so a bank can hand over a line in one
-cycle and the slot streams the four beats on its own. A write is dispatched
-once all its beats are in its buffer entry, as one request that carries the
-line and a 64-byte strobe. One write entry per port is kept for WriteBack,
-WriteClean and Evict. We added it because WriteNoSnoops stuck behind an
-eviction could otherwise fill the buffer and lock out the very WriteBack that
-the eviction is waiting for. The class is decided from AWSNOOP at acceptance,
-and a write-back entry may be dispatched past blocked WriteNoSnoops.
+entries (``fl2_ingress_read`` and ``fl2_ingress_write``). A read slot holds a
+whole line, so a bank can hand over a line in one cycle and the slot streams
+the four beats on its own. A write is dispatched once all its beats are in
+its buffer entry, as one request that carries the line and a 64-byte strobe.
+``ace_wready`` stays low until the burst's AW has been accepted, which keeps
+the W collection simple. One write entry per port is kept for WriteBack,
+WriteClean and Evict, so no other write can take the last free entry. We added
+it because WriteNoSnoops stuck behind an eviction could otherwise fill the
+buffer and lock out the very WriteBack that the eviction is waiting for. The
+class is decided from AWSNOOP at acceptance.
 
-The ingress keeps at most one request per line per port at the banks. This
-keeps same-ID writes ordered, makes the one-transaction-per-line rule hold
-for NoSnoop traffic as well, and bounds the number of waiters an MSHR can
-have. Responses are released per ID in acceptance order, so a slot whose
-line is ready may still wait for an older slot with the same ID.
+Requests that are unsupported or malformed never reach a bank. The port
+answers them itself with SLVERR and the right beat count, in their place in
+the per-ID order. The sticky status register and its interrupt are planned,
+so today nothing records them.
+
+``fl2_ingress_dispatch`` treats the read slots and write entries as one list.
+An entry may be sent when no other entry of its line is at a bank (sent,
+NACKed or woken) and no older entry of its line is still waiting, and a woken
+entry always may. So requests to one line reach the banks in acceptance order,
+and a write-back entry can still pass blocked WriteNoSnoops of other lines.
+Eligible entries are picked round-robin (``fl2_rr_pick``) into one request
+register that holds until the bank takes it. A new AR can be picked in its own
+acceptance cycle, which is the cycle that makes the 5-cycle read hit.
+
+Keeping at most one request per line per port at the banks keeps same-ID
+writes ordered, makes the one-transaction-per-line rule hold for NoSnoop
+traffic as well, and bounds the number of waiters an MSHR can have.
+Responses are released per ID in acceptance order, so a slot whose line is
+ready may still wait for an older slot with the same ID. The port passes the
+bank's IsShared on only for ReadShared, ReadUnique and CleanShared and forces
+it to zero on every other request and on any error.
 
 A bank may answer a request with a NACK that names the MSHR holding the line.
 The slot then sleeps until that MSHR's wake-up names its port, and is sent
@@ -145,48 +187,67 @@ again. The same path replays a read whose response was discarded by a snoop.
 The ingress also tells its core's snoop port whether a WriteBack or
 WriteClean to a given line is on AW or buffered and not yet applied at the
 bank. The snoop engine needs this to read a CR of IsShared = 1 without data
-correctly (see `Directory and snoops`_).
+correctly (see `Directory and snoops`_). A write stays on that list until the
+bank's completion reaches the port, a couple of cycles after the bank applied
+it, and the snoop engine allows for that overlap (see `Directory and
+snoops`_).
 
 Bank pipeline
 -------------
 
-Internal work (MSHR completions, snoop completions, the way walker and the
-scrubber) has priority in the bank arbiter, and the ports are served
-round-robin behind it. Every operation then flows through four stages.
+``fl2_bank_arb`` grants one operation per cycle. Internal passes (MSHR and
+snoop completions, second passes of partial writes) go first, and the ports
+are served round-robin behind them. A port request is granted only if an MSHR
+and a write-back entry are free for it, counting the requests already in P1
+and P2, and a partial write also needs the staging register. The way walker
+and the scrubber will be internal sources too once they are built. Every
+operation then flows through four stages.
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 90
+   :widths: 10 24 66
 
    * - Stage
+     - Module
      - Work
    * - P0
-     - Arbitration, MSHR CAM lookup, tag RAM read of the whole set
+     - ``fl2_bank_lookup``
+     - Operation select, MSHR CAM lookup, tag RAM read of the whole set
    * - P1
-     - Tag compare on the raw bits, tag syndrome check, directory decision,
-       victim choice, speculative data RAM read of the hit or victim way
+     - ``fl2_bank_resolve``
+     - Tag compare on the raw bits, tag syndrome check, directory decision
+       (``fl2_dir``), victim choice (``fl2_plru``), speculative data RAM
+       read of the hit or victim way
    * - P2
-     - Tag and directory write, data RAM write, MSHR allocate or update,
-       snoop request or NACK, data RAM output registered
+     - ``fl2_bank_resolve``
+     - Tag and directory write of the whole row, data RAM write, MSHR
+       allocate or update, write-back entry allocate, snoop request or NACK,
+       data RAM output registered
    * - P3
-     - Data SECDED decode and correction, line delivered to a read slot,
-       a write-back entry or the MSHR buffer
+     - ``fl2_bank_deliver``
+     - Data SECDED decode and correction, response, line delivered to a
+       write-back entry or the staging register, partial-write merge
+
+``fl2_bank`` holds the stages together with the MSHRs, the snoop engine, the
+write-back buffer and the array controller, and applies mask commits.
 
 The data RAM is used at most once per operation. Reads are speculative at
 P1. Writes happen at P2 from registered hit, syndrome and owner results,
 because the path from the tag RAM through the checks to the data write enable
-does not fit in one cycle at the slow corner. The arbiter leaves a bubble
-behind an operation that will write the data RAM, so a P2 write never meets a
-P1 read.
+does not fit in one cycle at the slow corner. The arbiter starts nothing
+behind an operation that may write the data RAM in P2, so a P2 write never
+meets a P1 read.
 
 An operation may not enter P0 while an older operation on the same set sits
 in P1 or P2. This costs at most two bubbles and means the tag row read at P0
 is always current, so there is no tag bypass. Tag writes always rewrite the
 whole row from the copy read at P0.
 
-A partial write (strobes that do not cover whole 64-bit words) takes an MSHR
-and two passes. The first reads the line into the MSHR buffer and merges the
-new bytes, and the second writes the line back with fresh check bits.
+A completion pass takes its line from a copy of the staging register made in
+P2, so the staging register is free again a cycle earlier. A partial write
+(strobes that do not cover whole 64-bit words) takes an MSHR and two passes.
+The first reads the line and merges the new bytes into the staging register
+at P3, and the second writes the line back with fresh check bits.
 
 Tag errors
 ~~~~~~~~~~
@@ -195,15 +256,19 @@ Tag compare runs on the raw bits in parallel with the syndrome check. When
 the check finds a single-bit error in a non-retired way, the operation's data
 access is cancelled, the corrected row is written back at P2, and the
 operation is run again from the corrected row, which the bank holds in a
-register while the set stays blocked. Rereading the RAM would be simpler, but
-a stuck bit would then make every access to the set replay forever, the
-retirement walk included. Entries of retired ways are ignored by the compare
-and the checks, so retiring the way that holds a stuck bit silences it.
+register while the set stays blocked. A port request is NACKed and woken in
+the same cycle, so it comes straight back through the arbiter. Rereading the
+RAM would be simpler, but a stuck bit would then make every access to the set
+replay forever, the retirement walk included. There is one such register per
+bank, and an error in another set can take it only after the held row has
+been used once. Entries of retired ways are ignored by the compare and the
+checks, so retiring the way that holds a stuck bit will silence it (the
+retired-way mask is tied to zero until retirement is built).
 
 A double-bit error in a tag entry loses the line's address and holders, so
 the dirty data and any L1 copies cannot be found. The bank marks the set
-failed and answers SLVERR to every request that misses in it until reset.
-Without this, a later read of a dirty line that lived in the broken entry
+failed and answers SLVERR to every request that misses in it until reset,
+WriteBack, WriteClean, Evict and clean misses included. Without this, a later read of a dirty line that lived in the broken entry
 would miss, fetch stale memory data and return it with OKAY. Hits in the
 other ways of the set carry on.
 
@@ -230,22 +295,50 @@ fills from memory. If MakeUnique dropped the dirty data as ACE allows, a
 response discarded by a later snoop would leave the requester replaying
 against a line whose only dirty copy was gone.
 
-The snoop engine of a bank sends at most one snoop per core per transaction,
-reserves room for CD data before it sends, and collects the CRs. The snoop
-port of a core merges the requests of all banks onto AC, keeps CR and CD in
-AC order, and holds a snoop to a line from the core's first R beat of that
-line until RACK, and from B until WACK. These holds are per line. A snoop
-that reaches a core whose read of the line still waits unsent in a read slot
-makes the ingress discard that response and replay the read after the
-snooping transaction.
+The directory rules the bank settled on are these:
+
+* Snoops go to holders other than the requester. A back-invalidation is the
+  exception and goes to every holder of the victim.
+* ReadShared and ReadNoSnoop snoop the owner only if it is another core. It
+  stays owner if it answers IsShared = 1 and PassDirty = 0. IsShared = 0
+  also takes it out of the holders, and PassDirty = 1 makes the L2 copy
+  dirty. Snoop data always replaces the L2 copy.
+* A WriteBack or WriteClean from a core that is not the recorded owner when
+  it reaches P1 is answered OKAY and changes nothing. A write from the owner
+  is taken while its line is being snooped.
+* When merged writes and snoop data meet, the later arrival wins. Bytes
+  written after the last answer with data override it, and an answer with
+  data that arrives after a write replaces it.
+
+The snoop engine of a bank gives each MSHR that needs snoops a target mask
+when it is allocated and feeds one request register per core round-robin from
+the MSHRs that still owe that core a snoop. It reserves room for CD data
+before it sends, takes CRs from every core in the same cycle, and steers CD
+beats of a line snoop into the MSHR's line buffer and those of a
+back-invalidation into the victim's write-back entry.
+
+The snoop port of a core (``fl2_snoop_port``) merges the requests of all banks
+into a queue of four and sends them oldest first, at most one AC every two
+cycles. Each snoop is announced to the ingress a cycle before AC, so the
+ingress can discard an unsent response to that line. If the line turns out to
+be held (from the core's first R beat of the line until RACK, and from B
+until WACK) the snoop is withdrawn and waits until the other queued snoops
+have had a try. These holds are per line. CR comes back in AC order through a
+one-entry register, and CD in the order of the CRs with data through a
+four-beat buffer that also takes beats ahead of their CR. An L1 that sends CD
+for two snoops before either CR therefore sees ``ace_cdready`` low.
 
 A CR with IsShared = 1 and DataTransfer = 0 from the owner is ambiguous. ACE
 makes an L1 with a WriteBack or WriteClean in flight answer that way, and the
 data then arrives with the write. A UniqueClean owner that keeps a shared copy
 answers the same way. The snoop port therefore passes on, with the CR, the
 ingress' report of a WriteBack or WriteClean to that line on AW or buffered
-and not yet applied. Only then does the MSHR wait for a merging write.
-Otherwise the owner was clean and the L2 copy is current.
+and not yet applied, computed when the bank takes the CR. Only then does the
+MSHR wait for a merging write. Otherwise the owner was clean and the L2 copy
+is current. Because a write stays on the ingress list for a couple of cycles
+after the bank applied it, the MSHR does not wait when a write of that core
+merged in the same or the previous cycle, or when that core's partial write is
+still waiting for its second pass.
 
 MSHR tracker
 ------------
@@ -259,11 +352,29 @@ number. The MSHR keeps a waiter bit per port, and when it retires it wakes the
 next waiter in round-robin order and keeps the line reserved until that
 waiter returns. A waiting request is therefore passed by at most one
 transaction from every other source. Of the ``NUM_MSHRS`` per bank at most
-``INTERNAL_MSHRS`` serve internal work, so the walker and scrubber can never
-starve requests.
+``INTERNAL_MSHRS`` will serve internal work, so the walker and scrubber can
+never starve requests. That pool is planned and unused today, because no
+internal engine is built yet.
 
 Only ReadShared and ReadNoSnoop merge, and only onto a ReadShared or
-ReadNoSnoop fill. A match on a victim line always NACKs.
+ReadNoSnoop fill. Such merged readers are NACKed and woken together when the
+fill completes, ahead of other waiters, and then hit. If the fill failed they
+get SLVERR. A match on a victim line always NACKs.
+
+A WriteNoSnoop that finds holders, or misses, takes an MSHR that snoops the
+holders or fills the line from memory. The write itself is NACKed, woken
+first with a reservation, and applied when it comes back, so a WriteNoSnoop
+miss reads the line from memory (write-allocate).
+
+Some NACKs carry no line reservation:
+
+* No allowed way in the set. The request waits on an MSHR that holds a way
+  in the set and is woken at every release. If there is no such MSHR, which
+  only an empty mask can cause, it is answered SLVERR.
+* Line being evicted. The request is woken when the eviction ends, then
+  misses and refetches.
+* No free MSHR. The request is NACKed onto a busy MSHR. The last free MSHR is
+  kept for WriteBack, WriteClean and Evict.
 
 WriteBack, WriteClean and Evict are never NACKed by a busy line, because the
 transaction holding it may be waiting for exactly that write. They merge into
@@ -294,15 +405,31 @@ a snoop response replaces that copy, and the entry's AW goes out only after
 every back-invalidation response is in, so the line is written once with its
 newest data. The fill read is issued in parallel.
 
-Each bank has ``WB_ENTRIES`` write-back entries, at most half of them for
-internal work. AXI IDs are ``{bank, MSHR}`` for reads and ``{bank, entry}``
+A victim gets a write-back entry only if it is dirty or has an owner. An
+entry is allocated at P2, receives the L2 copy at P3 and any dirty snoop data
+beat by beat, and is sealed once every snoop of the line has answered. A
+sealed clean entry is dropped without a write.
+
+A CleanShared or CleanInvalid allocates an entry in the same way. One that
+misses waits for any pending write-back of the line, so it is answered only
+once memory is up to date. A write that merges after the clean's copy was
+taken leaves the line dirty.
+
+Each bank has ``WB_ENTRIES`` write-back entries, at most half of them to be
+used by internal work once that is built. AXI IDs are ``{bank, MSHR}`` for reads and ``{bank, entry}``
 for writes. At most one write per line is in flight, because AXI orders
 neither a read behind a write nor two writes with different IDs. A bank
 therefore holds back an AR or a new write-back entry whose line matches one
-of its pending entries until that entry's B has arrived. With MakeUnique now
-filling from memory, that one check covers every allocation. The AXI master
-sends W beats in AW order and serves request-driven traffic ahead of the way
-walker.
+of its pending entries until that entry's B has arrived. With MakeUnique
+filling from memory, that one check covers every allocation.
+
+The AXI master (``fl2_axi_master``) takes AR and AW from one bank per cycle
+each, round-robin, into output registers, and every AXI output comes from a
+flop. Each accepted AW queues its bank number in a four-deep W order queue,
+so W beats leave in AW order, and W may appear before its AW handshake as
+AXI allows. R beats go back through a two-entry buffer and B through a
+register, so they reach the bank one cycle after their AXI handshake. Once
+the way walker exists, request-driven traffic will be served ahead of it.
 
 ECC
 ---
@@ -316,9 +443,17 @@ P3 after the registered RAM output. A merge never re-encodes a word whose
 decode failed.
 
 The codes, correction on read, the tag single-bit replay and the failed-set
-rule are built. Still planned are the refetch of a clean line with a
-double-bit data error, SLVERR and the lost-line list for dirty lines, the
-scrubber, the error log and the interrupts. The scrubber will walk every valid
+rule are built. A read that finds a double-bit data error is answered
+SLVERR, and so is a partial write whose merge read finds one, whether the
+line is clean or dirty. Each bank registers its error events, but nothing
+reads them yet.
+
+Still planned are the refetch of a clean line with a double-bit data error,
+the write-back of data corrected from a single-bit error, the lost-line list
+for dirty lines, the scrubber, the error log and the error interrupts. Until
+the lost-line list is built, a dirty line whose L2 copy has a double-bit
+error is not caught when it is evicted or cleaned, and the data goes to
+memory as it was read. The scrubber will walk every valid
 set and way of its bank at a programmable interval through a normal pipeline
 slot, and its correction write will be a second pass under an MSHR so that a
 newer write to the line is never overwritten by stale corrected data. The log
@@ -329,13 +464,18 @@ Reconfiguration and maintenance
 -------------------------------
 
 Software writes per-core allocation masks into shadow registers and then
-commits them. The engine rejects masks that leave a core with no usable way.
-Each bank applies the new masks in the first cycle in which P1 holds no victim
-choice, which costs one bubble at most. Fills that reserved their way before
-that cycle still land there, and the bank reports done once none of them is
-left. We do not move such reservations to an allowed way. Doing so would run
-at internal priority and could need a second eviction, which would break the
-16-cycle stall limit. This part is built.
+commits them. ``fl2_regs`` checks a commit when it is written and rejects
+masks that leave a core with no usable way. An accepted commit takes a copy of
+the shadow masks, waits for tag initialisation if it has to, and sends one
+commit pulse to every bank. The copy becomes ``MASK_ACTIVE`` once every bank
+reports done.
+
+While a commit is pending a bank grants no port request. It loads the new
+masks in the first cycle with no port operation in P1, so no victim choice is
+in flight, and reports done once every fill that was pending in that cycle
+has landed. We do not move such reservations to an allowed way. Doing so
+would run at internal priority and could need a second eviction, which would
+break the 16-cycle stall limit. This part is built.
 
 Retirement, recommissioning and the maintenance operations are planned.
 Retiring a way takes it out of allocation for every core at once (rejected if
@@ -355,8 +495,9 @@ Reset
 
 Reset clears every control flop. Each bank then writes every tag row to all
 zeros, which is the invalid entry with correct check bits, one set per cycle,
-with its ready outputs held low until it is done. APB works from the first
-cycle after reset, while commits (and later retirements, maintenance and the
+with its ready outputs held low until it is done. APB takes a transfer whose
+setup phase is in the first cycle after reset (``apb_pready`` is low in that
+cycle), while commits (and later retirements, maintenance and the
 scrubber) wait for every bank to finish initialising and show busy meanwhile.
 A command written straight after reset could otherwise walk rows that still
 hold random data.
@@ -468,37 +609,54 @@ the merge unless the CleanInvalid had invalidated it, which here it did.
 Budgets
 -------
 
+The measured column gives the figure and the make target that produced it.
+
 .. list-table::
    :header-rows: 1
-   :widths: 28 24 48
+   :widths: 18 16 40 26
 
    * - Target
      - Requirement
      - How the design meets it
+     - Measured
    * - Unloaded read hit
      - First beat by cycle 6
      - Cycle 5, see the example above
+     - 5 cycles, best and worst of 32 hits (``make perf-latency``)
    * - Hit bandwidth, large build
      - 85% of 4 beats per cycle
      - ReadShared hits never snoop, each bank reads one line per cycle into
        line-wide read slots, and a slot lives about 9 cycles, so 8 slots per
        port let the ports rather than the banks set the rate
+     - 4.0 beats per cycle, 100% (``make perf-bandwidth``)
    * - Commit stall
      - 16 cycles
-     - One bubble per bank, no re-pointing of reservations
+     - Port grants pause until P1 holds no port operation, no re-pointing of
+       reservations
+     - At most 2 cycles in the bank unit test (``make test-unit``)
+   * - Streaming misses
+     - none
+     - A 512-bit staging register gathers each fill before its completion
+       pass
+     - 25.03 lines per 100 cycles with the memory R channel always busy
+       (``make perf-stream``)
    * - Way retirement (planned)
      - 2,000 cycles
      - 256 lines in the large build. A fully dirty way needs 1,024 W beats,
        so it fits only while the traffic uses under about 45% of W. One set
        per 8 cycles per bank, with up to 4 internal MSHRs per bank.
+     - Not built
    * - Bandwidth loss in retirement (planned)
      - 15%
      - The walker takes at most 2 pipeline slots in 8 and half the
        write-back entries, and yields AXI to requests
+     - Not built
    * - Clock
      - 80 MHz, slow corner
      - Longest planned paths are the tag RAM (5.3 ns) through compare to the
        data RAM read enable, about 10.5 ns, and the data RAM output (7.4 ns)
        into its register
+     - Not given here, see the ``make synth`` report
 
-These are design figures. Nothing has been measured yet.
+In the bank unit test a hit takes 3 cycles from grant to response, and a bank
+grants 1,000 operations in 1,000 cycles (``make test-unit``).
