@@ -92,4 +92,4 @@ synth:
 	  yosys -q -l $(SYNTH_OUT)/yosys.log -c syn/synth.tcl
 	SYNTH_OUT=$(SYNTH_OUT) STD_LIB=$(STD_LIB) SRAM_LIB_DIR=$(SRAM_LIB_DIR) \
 	  sta -no_splash -exit syn/sta.tcl > $(SYNTH_OUT)/sta.log
-	python3 syn/report.py $(SYNTH_OUT)
+	python3 syn/report.py $(SYNTH_OUT) | tee $(SYNTH_OUT)/report.txt
