@@ -699,9 +699,8 @@ Notes on the table:
   is kept, and the line is L2-dirty again when the CleanShared is answered.
   For example, X is L2-dirty and core 1 holds it UniqueClean. Core 0 sends
   CleanShared X, and core 1 stores to X and writes it back while the clean
-  waits for its B.
-  Memory then holds the value before the store and the L2 the value after
-  it.
+  waits for its B. Memory then holds the value before the store and the L2
+  the value after it.
 * After MakeInvalid, the value of the line is the one memory held before, so
   the testbench treats the line as undefined until it is written again.
 * For ReadNoSnoop with SIZE below 4, byte lanes outside the transfer carry no
@@ -753,8 +752,8 @@ addition, the following give SLVERR:
   (`Array errors`_), until the next reset, WriteBack, WriteClean, Evict,
   CleanShared and CleanInvalid included,
 * a miss in a set where the requester may use no way and no transaction
-  holds a way, which only an empty allocation mask can cause and which a
-  commit never accepts,
+  holds one, which only an empty allocation mask can cause (a commit never
+  accepts one),
 * the data-error cases of `Array errors`_.
 
 An SLVERR response never changes the directory. ``ace_rresp[3]`` (IsShared)
