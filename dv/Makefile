@@ -23,7 +23,7 @@ SOURCES := $(shell find $(ROOT)/rtl tb models tests -name '*.sv' -o -name '*.svh
 
 TB_FILES := -F $(ROOT)/rtl/fl2_sva.f -F models/sram/sram.f -F models/axi_mem/axi_mem.f \
   -F models/apb/apb.f tb/fl2_tb_pkg.sv tb/fl2_tb.sv \
-  +incdir+tb +incdir+tests/random +incdir+tests/directed
+  +incdir+tb +incdir+tests/random +incdir+tests/directed +incdir+tests/ecc
 
 .PHONY: test $(addprefix build-,$(BUILDS))
 

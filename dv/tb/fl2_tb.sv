@@ -134,6 +134,7 @@ module fl2_tb;
   `include "fl2_tb_selftest.svh"
   `include "random_tests.svh"
   `include "directed.svh"
+  `include "ecc.svh"
 
   // Test dispatch
   initial begin
@@ -153,6 +154,7 @@ module fl2_tb;
     if (!found) run_selftest(test_name, found);
     if (!found) run_random(test_name, found);
     if (!found) run_directed(test_name, found);
+    if (!found) run_ecc(test_name, found);
     if (!found) begin
       tb_error($sformatf("no test named '%s'", test_name));
     end else if (end_flush) begin

@@ -113,8 +113,9 @@ def main():
     entries = []
     for build in args.builds:
         entries += read_list(os.path.join(here, "tests", f"list_{build}.txt"), [build])
-    entries += [entry for entry in read_list(os.path.join(here, "tests", "directed", "list.txt"),
-                                             args.builds) if entry[0] in args.builds]
+    for folder in ("directed", "ecc"):
+        entries += [entry for entry in read_list(os.path.join(here, "tests", folder, "list.txt"),
+                                                 args.builds) if entry[0] in args.builds]
     for path in sorted(glob.glob(os.path.join(args.case_dir, "*.case"))):
         name = "case_" + os.path.splitext(os.path.basename(path))[0]
         entries += [(build, name, 1) for build in args.builds]
