@@ -83,6 +83,10 @@
       tag_double_expect(l1_request(writer, REQ_LOAD, line_d), 1'b1, {what, ", ReadShared of D"});
       tag_double_expect(l1_request(reader, REQ_WRITE_NOSNOOP, line_d, random_line(), '1), 1'b1,
                         {what, ", WriteNoSnoop of D"});
+      tag_double_expect(l1_request(writer, REQ_CLEAN_SHARED, line_a), 1'b1,
+                        {what, ", CleanShared of A"});
+      tag_double_expect(l1_request(reader, REQ_CLEAN_INVALID, line_d), 1'b1,
+                        {what, ", CleanInvalid of D"});
       tag_double_expect(l1_request(writer, REQ_LOAD, line_b), 1'b0, {what, ", ReadShared of B"});
       tag_double_expect(l1_request(writer, REQ_STORE, line_b, random_line(), '1), 1'b0,
                         {what, ", store to B"});
