@@ -10,7 +10,7 @@ DIRECTED_TESTS := read_miss_hit write_hit_miss evict_dirty merge_read_shared nac
   clean_unique_lost fill_error commit_victim throughput
 DIRECTED_SEEDS := 1 2
 RANDOM_TESTS := random random_narrow random_private random_reset
-RANDOM_SEEDS := 1 2 3 4
+RANDOM_SEEDS := 1 2 3 4 5 6 7 8 9 10
 
 SOURCES := \
   $(ROOT)/rtl/fl2_pkg.sv \

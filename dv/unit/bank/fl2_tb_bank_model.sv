@@ -115,6 +115,7 @@ package fl2_tb_bank_model_pkg;
     int unsigned writes_open[line_addr_t];
     longint failed_fill[line_addr_t];
     bit may_fail[int];
+    longint line_released[line_addr_t];
     mshr_idx_t failed_mshr[line_addr_t];
     bit failed_mergeable[line_addr_t];
     bit fill_error[int];
@@ -709,6 +710,7 @@ package fl2_tb_bank_model_pkg;
       end else if (expect_data != (response.kind == RSP_DATA)) begin
         tb_error($sformatf("%s answered %s", request_text(id), response.kind.name()));
       end
+      line_released[request.line] = cycle;
       requests[id].kind = response.kind;
       requests[id].error = response.error;
       requests[id].shared = response.shared;
@@ -1125,15 +1127,18 @@ package fl2_tb_bank_model_pkg;
     // ---------------------------------------------------------------------------------
     // Memory and configuration monitors
 
-    // The request that started a failed fill is the earliest one granted into it, either
-    // still in the bank or NACKed on the fill's own MSHR. Reads merged onto a read fill
-    // fail with it, other waiters retry.
+    // The request that started a failed fill is the first one granted after the line's
+    // previous transaction ended, either still in the bank or NACKed on the fill's own
+    // MSHR. Reads merged onto a read fill fail with it, other waiters retry.
     function void mark_failed_fill(line_addr_t line, mshr_idx_t mshr);
       int owner;
+      longint after;
       owner = -1;
+      after = line_released.exists(line) ? line_released[line] : -1;
       foreach (outstanding[id]) begin
-        if (requests[id].line == line && (requests[id].phase == REQ_BANK ||
-            (requests[id].phase == REQ_NACKED && requests[id].nack_mshr == mshr))) begin
+        if (requests[id].line == line && requests[id].granted >= after &&
+            (requests[id].phase == REQ_BANK ||
+             (requests[id].phase == REQ_NACKED && requests[id].nack_mshr == mshr))) begin
           if (owner < 0 || requests[id].granted < requests[owner].granted) owner = id;
         end
       end
@@ -1650,6 +1655,7 @@ package fl2_tb_bank_model_pkg;
       write_line.delete();
       writes_open.delete();
       may_fail.delete();
+      line_released.delete();
       failed_mshr.delete();
       failed_mergeable.delete();
       for (int unsigned port = 0; port < NUM_CORES; port++) begin
