@@ -41,24 +41,32 @@ results=$(printf '%s\n' "${runs[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one {}
 
 # A known issue is a line "<test> <build or all> <reason>"
 unexpected=0
+declare -A known_failed
 while read -r verdict build test seed; do
   known=$(grep -E "^${test}[[:space:]]+(${build}|all)[[:space:]]" "$known_issues" 2>/dev/null | head -1)
   if [ "$verdict" = PASS ]; then
-    if [ -n "$known" ]; then
-      echo "PASS  $build $test seed $seed (listed as a known issue, now passes)"
-    else
-      echo "PASS  $build $test seed $seed"
-    fi
+    echo "PASS  $build $test seed $seed"
   elif [ -n "$known" ]; then
     echo "KNOWN $build $test seed $seed"
+    known_failed["$build $test"]=1
   else
     echo "FAIL  $build $test seed $seed, see $build_dir/$build/logs/${test}_${seed}.log"
     unexpected=1
   fi
 done < <(printf '%s\n' "$results" | sort -k2,2 -k3,3 -k4,4n)
 
+# Listed tests that passed on every seed
+for build in $builds; do
+  for test in $directed_tests $random_tests; do
+    if grep -qE "^${test}[[:space:]]+(${build}|all)[[:space:]]" "$known_issues" 2>/dev/null &&
+      [ -z "${known_failed["$build $test"]:-}" ]; then
+      echo "NOTE  $build $test passes on every seed but is listed in $known_issues"
+    fi
+  done
+done
+
 for build in $builds; do
   grep -h "^MEASURE" "$build_dir/$build"/logs/*.log 2>/dev/null | sort | uniq -c |
-    sed "s/^ */  $build /"
+    sed "s/^ *\([0-9]*\) \(.*\)/  $build \2 (\1 runs)/"
 done
 exit $unexpected
