@@ -6,11 +6,21 @@ had only the requirements and the plan and who reported only faults they
 could show with a concrete case. Rows A1 to A15 come from that review. A
 second review of the amended plan, worked on paper with nothing run, gave
 rows B1 to B6. Every fix below is part of the current architecture, and two
-of them (B2 and B5) replace parts of earlier fixes (A3 and A15).
+of them (B2 and B5) replace parts of earlier fixes (A3 and A15). Some of the
+fixes belong to features that are not built yet, and the last column says
+which.
 
-The last column names the test or run that will cover each row. Tests live in
-``dv/tests``. None of them has been written or run yet, so every entry is
-pending.
+The last column names the test or run that covers each row. Top-level tests
+are in the lists under ``dv/tests`` (``case_`` tests replay the files in
+``dv/tests/cases``), and bank unit tests are in ``dv/unit/bank``. The
+top-level tests named here were last run on the large build with the seeds of
+their lists and passed, except where the row says otherwise. The small build
+and the bank unit tests were not run for this table. The bank unit tests named
+here are not on that testbench's known-issues list. Of ``make model``, the
+directory model was run and found no error, and the bank-pipeline model was
+not run for this table. Pending means the test is not written yet, and not
+built means the RTL does not have the feature yet. For the second review the column closes each case as fixed,
+already handled, not built yet or still open.
 
 .. list-table::
    :header-rows: 1
@@ -32,7 +42,9 @@ pending.
      - WriteBack, WriteClean and Evict are never NACKed. They merge into the
        MSHR holding the line, and an MSHR whose owner answers IsShared high
        without data waits for that write (narrowed by B4).
-     - ``test_snoop_vs_writeback``, ``make model`` (pending)
+     - ``test_snoop_vs_writeback``, ``case_snoop_vs_writeback``,
+       ``case_backinval_vs_writeback``, bank unit ``snoop_write_back`` and
+       ``evict_crossing_write``, ``make model`` (directory model)
    * - A2
      - Core 0 sends ReadShared B, then ReadShared A with the same ARID, to
        one set, with one allowed way. A hits and waits behind B, B must
@@ -43,7 +55,8 @@ pending.
      - A response is committed at its first beat. A snoop to a line whose
        response to that core is still unsent discards the response and the
        ingress replays the read. RACK and WACK holds are per line.
-     - ``test_same_id_one_way``, ``make model`` (pending)
+     - ``test_same_id_one_way``, ``make model`` (bank-pipeline model, not
+       run for this table)
    * - A3
      - X is L2-dirty and core 0 holds a newer dirty copy. The eviction put
        both copies in two write-back entries with different AXI IDs, so
@@ -56,7 +69,6 @@ pending.
        the L2 copy. MakeUnique now fills from memory (B2), so the AR check
        against pending write-backs covers it.
      - ``test_dirty_victim_both``, ``test_makeunique_after_evict``
-       (pending)
    * - A4
      - Two ReadShared misses to X merged on one MSHR and both were granted
        UniqueClean, so two cores could write.
@@ -64,7 +76,7 @@ pending.
      - ReadShared is always answered IsShared high and never makes the
        reader owner. Only ReadShared and ReadNoSnoop merge, onto a
        ReadShared or ReadNoSnoop fill.
-     - ``test_merged_readshared`` (pending)
+     - ``test_merged_readshared``, bank unit ``merge_read_shared``
    * - A5
      - While an MSHR snooped for a hit on A in set s, way 2, a miss in set s
        picked way 2 as its victim. A was in flight twice and core 1 ended up
@@ -72,7 +84,8 @@ pending.
      - Inclusion loss
      - Every MSHR and woken waiter records the (set, way) it holds or has
        reserved, and victim choice leaves those ways out.
-     - ``test_victim_reserved_way`` (pending)
+     - ``test_victim_reserved_way``, ``case_victim_waiter_reservation``,
+       bank unit ``victim_reserved``
    * - A6
      - Core 0's CleanUnique X was NACKed behind the eviction of X, lost its
        copy to the back-invalidation, then missed and completed without
@@ -80,7 +93,7 @@ pending.
        with no L2 entry.
      - Coherence violation
      - A CleanUnique miss allocates and fills like ReadUnique.
-     - ``test_backinval_vs_cleanunique`` (pending)
+     - ``test_backinval_vs_cleanunique``, bank unit ``clean_unique_lost``
    * - A7
      - A miss waiting for a way waited for the next fill in its set, but
        both reservations there ended with a memory error, so no fill came.
@@ -90,7 +103,9 @@ pending.
      - A request waiting for a way is woken by any release of a reservation
        in its set. A retirement that would leave a core without a way is
        rejected.
-     - ``test_fill_error_reserved_ways``, ``test_retire_reject`` (pending)
+     - Fill errors: bank unit ``fill_error``, top-level
+       ``test_fill_error_reserved_ways`` pending. Retirement: not built,
+       ``test_retire_reject`` pending.
    * - A8
      - The scrubber read X with a single-bit error, and its correction write
        overwrote a full-line WriteBack that landed in between. A 4-byte
@@ -100,7 +115,11 @@ pending.
      - Correction writes are second passes under an MSHR. A merge never
        re-encodes a failed word. It fails with SLVERR on an L2-dirty line
        and refetches a clean one before merging.
-     - ``test_scrub_vs_writeback``, ``test_partial_write_ecc`` (pending)
+     - Scrubber: not built. Partial write: SLVERR without re-encoding is
+       built, the refetch of a clean line is not built,
+       ``test_partial_write_ecc`` pending. The same refetch on a read is
+       tested by ``test_ecc_double_clean_data``, which fails today and is
+       listed as a known issue.
    * - A9
      - A retirement or set/way clean written in the first cycle after reset
        walked tag rows not yet initialised, wrote random data to random
@@ -108,7 +127,8 @@ pending.
      - Data corruption
      - Commits, retirements, maintenance and the scrubber wait until every
        bank has initialised its tags, and show busy meanwhile.
-     - ``test_first_cycle_commands`` (pending)
+     - Commits: ``test_first_cycle_access``. Retirement, maintenance and
+       scrubber: not built.
    * - A10
      - Retiring a fully dirty way of the large build writes 1,024 beats on
        the one W channel, which a 512-cycle estimate ignored, and four
@@ -117,7 +137,7 @@ pending.
      - Eight write-back entries per bank, at most half for internal work.
        The walker is paced by free entries and yields AXI to requests. The
        measurement states its workload and W load.
-     - ``test_retire_time`` (pending)
+     - Not built, ``test_retire_time`` pending
    * - A11
      - Re-pointing every MSHR whose reserved way became forbidden ran at
        internal priority and could need a second eviction, stalling requests
@@ -126,21 +146,23 @@ pending.
      - No re-pointing. Reservations made before the commit land where they
        were reserved, a bank reports done once none is left, and from then
        on no allocation lands outside the new masks.
-     - ``test_commit_stall`` (pending)
+     - Bank unit ``commit_victim`` (stall at most 2 cycles), top-level
+       ``test_commit_stall`` pending
    * - A12
      - Granting UniqueClean on ReadShared made the last reader owner, so
        about three quarters of random shared reads needed a snoop, more
        than the hit bandwidth budget allows.
      - Requirement missed
      - ReadShared is answered IsShared high.
-     - ``test_hit_bandwidth`` (pending)
+     - ``test_hit_bandwidth`` (``make perf-bandwidth``, 4.0 beats per
+       cycle)
    * - A13
      - The MSHR line buffer delivers 128 bits a cycle, but a completion
        pass writes a whole line at once.
      - Performance
      - A 512-bit staging register per bank gathers the line before the
        completion pass.
-     - ``test_stream_miss`` (pending)
+     - ``test_stream_miss`` (``make perf-stream``)
    * - A14
      - The path from the tag RAM output through the syndrome, hit and owner
        checks to the data RAM write enable took about 11.3 ns of 12.5 at the
@@ -148,15 +170,16 @@ pending.
      - Timing
      - Data RAM writes move to P2 and use registered results, with a bubble
        behind every writing operation.
-     - ``make synth`` timing report (pending)
+     - ``make synth`` timing report, not run for this table
    * - A15
      - A double-bit error in a tag entry loses the line's address and
        holders, so a dirty line or an L1 copy cannot be found.
      - Uncontained error
-     - No correction is possible without the address. It is reported as
-       fatal with set and way, asking software for a reset, and B5 adds
+     - No correction is possible without the address. It will be reported
+       as fatal with set and way, asking software for a reset, and B5 adds
        containment until then.
-     - ``test_tag_double_bit`` (pending)
+     - Failed set: ``test_tag_double_dirty``. Log and fatal interrupt:
+       not built, ``test_tag_double_bit`` pending.
    * - B1
      - A WriteClean merged into an MSHR removed the writer from the
        holders, but the writer still held the line SharedClean. A later
@@ -166,7 +189,8 @@ pending.
      - Only a merged WriteBack or Evict removes the writer. After a merged
        WriteClean the writer keeps its holder bit, and its ownership, unless
        the MSHR's own snoop invalidated it.
-     - ``test_writeclean_merge`` (pending)
+     - Fixed in the design as planned, ``test_writeclean_merge``,
+       ``case_writeclean_merge``
    * - B2
      - MakeUnique sent MakeInvalid, which destroyed the only dirty copy, and
        its unsent response was then discarded by a snoop. The replayed
@@ -174,7 +198,7 @@ pending.
      - Data corruption
      - MakeUnique is handled exactly like CleanUnique. Other holders get
        CleanInvalid, their dirty data is kept, and a miss fills from memory.
-     - ``test_makeunique_discard`` (pending)
+     - Fixed, ``test_makeunique_discard``
    * - B3
      - A stuck tag bit gave a single-bit error on every read of its row, and
        each replay reread the RAM, so every access to that set replayed
@@ -183,7 +207,8 @@ pending.
      - The replay runs from the corrected row held in a register with the
        set still blocked. Tag entries of retired ways are ignored in lookup
        and in error checks.
-     - ``test_stuck_tag_bit`` (pending)
+     - Fixed, ``test_stuck_tag_bit``. Ignoring retired ways is not built
+       yet, because retirement is not.
    * - B4
      - An owner in UniqueClean answers a snoop IsShared high without data
        when it keeps a shared copy. The MSHR waited for a merging write that
@@ -193,15 +218,17 @@ pending.
      - The MSHR waits only if the ingress reports a WriteBack or WriteClean
        to that line from that core on AW, or buffered and not yet applied at
        the bank. Otherwise the L2 copy is current.
-     - ``test_clean_owner_snoop`` (pending)
+     - Fixed, ``test_clean_owner_snoop``, ``case_clean_owner_isshared``
    * - B5
      - A double-bit error in the tag entry of a dirty line made the line
        unreachable. A later read of it missed, fetched stale memory data and
        returned it with OKAY.
      - Silent data corruption
      - The set is marked failed. Every request that misses in that set is
-       answered SLVERR until reset.
-     - ``test_tag_double_dirty`` (pending)
+       answered SLVERR until reset, WriteBack, WriteClean, Evict and clean
+       misses included.
+     - Fixed, the failed-set rule is built in the bank,
+       ``test_tag_double_dirty``
    * - B6
      - WriteNoSnoops filled every write buffer entry of a port while they
        waited on an eviction, and the eviction waited for that port's
@@ -210,4 +237,4 @@ pending.
      - One write buffer entry per port is reserved for WriteBack, WriteClean
        and Evict, chosen by AWSNOOP at acceptance. These may be dispatched
        past blocked WriteNoSnoops.
-     - ``test_nosnoop_fill_writeback`` (pending)
+     - Fixed, ``test_nosnoop_fill_writeback``
