@@ -381,14 +381,14 @@
     return u_mem.outstanding() == 0;
   endfunction
 
-  // Waits until every L1 and the memory have nothing in flight for 8 cycles; a hang is
-  // caught by the watchdog
+  // Waits until the tags are initialised and every L1 and the memory have had nothing in
+  // flight for 8 cycles; a hang is caught by the watchdog
   task automatic wait_quiet();
     int unsigned quiet;
     quiet = 0;
     while (quiet < 8) begin
       @(posedge clk);
-      if (system_idle() && !in_reset) quiet++;
+      if (system_idle() && !in_reset && cycles_since_reset > SETS_PER_BANK + 4) quiet++;
       else quiet = 0;
     end
   endtask

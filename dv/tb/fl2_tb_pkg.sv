@@ -735,6 +735,7 @@ package fl2_tb_pkg;
     int unsigned snoops_processed = 0;
     line_data_t cd_lines[$];
     int unsigned cd_beat = 0;
+    longint unsigned last_snoop_cycle = 0;
     ack_t rack_queue[$];
     ack_t wack_queue[$];
     int unsigned rack_hold[line_addr_t];
@@ -1227,6 +1228,10 @@ package fl2_tb_pkg;
         tb_error($sformatf("%s: second snoop to line %08h before the first one's CR", name(),
                            line_base(line)));
       end
+      if (last_snoop_cycle + 1 == tb_cycle) begin
+        tb_error($sformatf("%s: AC in two consecutive cycles", name()));
+      end
+      last_snoop_cycle = tb_cycle;
       if (rack_hold.exists(line) && rack_hold[line] > 0) begin
         tb_error($sformatf("%s: %s snoop to line %08h between a read's first beat and its RACK",
                            name(), snoop_name(in.acsnoop), line_base(line)));
