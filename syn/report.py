@@ -192,5 +192,6 @@ def main():
         print(f"  {'':8}  {'':5}  {'':5}    -> {path['end']}")
         print(f"  {'':8}  {'':5}  {'':5}    through {' > '.join(path['modules']) or 'wires only'}")
 
+
 if __name__ == "__main__":
     main()
