@@ -1,0 +1,112 @@
+# Faridabad-L2
+
+Faridabad-L2 is an inclusive, coherent L2 cache shared by up to four cores, written in
+SystemVerilog for IHP SG13G2 at 80 MHz. Each core reaches it through an ACE port with
+128-bit data and 64-byte lines, the block reaches memory through one AXI4 master, and
+software configures it through APB4. A full-map directory in every tag entry tracks the
+L1 copies, and every array is protected by SECDED.
+
+```
+   core 0..3 ACE                                        APB4
+       |                                                 |
+ +-----v------+   requests    +-------------------+  +---v---+
+ |  ingress   |-------------->|  bank 0..3        |  | regs  |
+ | (per port) |<--------------|  arbiter, P0..P3  |<-+       |
+ +-----^------+   responses   |  directory, MSHRs |  +-------+
+       |                      |  victims, arrays  |
+ +-----v------+   snoops      |                   |
+ | snoop port |<------------->|                   |
+ | (per core) |               +---------+---------+
+ +------------+                         |
+                                  +-----v------+
+                                  | AXI master |---> memory
+                                  +------------+
+```
+
+## Builds
+
+| parameter | large | small |
+|---|---|---|
+| cores (ACE ports) | 4 | 2 |
+| capacity | 256 KiB | 128 KiB |
+| ways | 16 | 8 |
+| banks | 4 | 2 |
+| MSHRs per bank | 16 | 8 |
+
+A formal build (one bank, two cores, four sets, four ways) elaborates from the same RTL.
+The build is selected by the file list: `rtl/fl2_large.f`, `rtl/fl2_small.f` or
+`rtl/fl2_formal.f`.
+
+## Features
+
+- ACE subset: ReadNoSnoop, ReadShared, ReadUnique, CleanUnique, MakeUnique, WriteNoSnoop,
+  WriteBack, WriteClean, Evict, CleanShared, CleanInvalid and MakeInvalid, with the AC, CR
+  and CD snoop channels, RACK and WACK. Unsupported or malformed requests are answered
+  SLVERR with the right beat count.
+- Inclusive L2 with a full-map directory (core-valid vector and owner per line), snoop
+  fan-out, dirty snoop data absorbed into the L2, back-invalidation of victims.
+- Four-stage bank pipeline with same-set hazard blocking, tree-PLRU victim choice within
+  each core's allocation mask, MSHRs with miss merging, NACK and round-robin wake-up with
+  line reservation, and eight write-back entries per bank with one write per line in
+  flight to memory.
+- Hsiao SECDED on the tag and data arrays with correction on read. A tag single-bit error
+  is corrected and the operation replays from a held corrected row. A tag double-bit error
+  marks the set failed, and misses in it are answered SLVERR.
+- Run-time allocation masks per core with a validated commit.
+- IHP SG13G2 SRAM macros behind two RAM wrappers (`fl2_sram_1p`, `fl2_sram_2p`).
+- APB register block with identification, status, masks, commit and interrupt registers,
+  and a C header in `sw/include/fl2_regs.h`.
+
+The specification is `doc/interface.rst`, the design is explained in
+`doc/architecture.rst`, and the review of the plan is kept in `doc/design_review.rst`.
+
+## Running the checks
+
+The test command, which CI runs through `.ci/run`, is
+
+```
+make -k -j4 --output-sync=target lint elab test
+```
+
+| target | what it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the large and small builds (waivers with reasons in `rtl/lint/verilator.vlt`) |
+| `make elab` | Yosys reads the whole design and rejects latches, combinational loops, undriven and multiply driven nets |
+| `make test` | unit tests under `dv/unit/` and the top-level tests under `dv/` on both builds, fixed seeds, random initial state, assertions on |
+| `make perf-latency`, `make perf-bandwidth`, `make perf-stream` | the performance tests alone |
+| `make mutants` | planted one-line RTL faults against their tests (not in CI yet) |
+| `make synth` | full-size synthesis of the large build and slow-corner timing (not in CI, about 40 minutes) |
+| `make model` | the Murphi models of the protocol and the bank pipeline (not in CI, needs the Debian package rumur) |
+
+The tools are Verilator 5.052, slang, Yosys with its slang frontend, OpenSTA and the IHP
+SG13G2 PDK under `$PDK_ROOT`.
+
+## Measured results
+
+| figure | limit | measured | make target |
+|---|---|---|---|
+| unloaded read hit, AR handshake to first beat | 6 cycles | 5 cycles | `make perf-latency` |
+| hit bandwidth, large build, four cores | at least 85% of 4 beats per cycle | 100% (4.0 beats per cycle) | `make perf-bandwidth` |
+| streaming misses, large build | none stated | 25 lines per 100 cycles, memory R channel busy 100% | `make perf-stream` |
+| worst setup slack, large build, slow corner, 12.5 ns | at least 0 ns | -4.71 ns (not met) | `make synth` |
+| cells, flops, SRAM macros, area (large build) | none stated | 612,838 cells, 95,929 flops, 120 macros, 24.0 mm2 | `make synth` |
+
+## Known issues
+
+Tests that fail today are listed with their reasons in `dv/known_issues.txt` (top level)
+and `dv/unit/bank/known_issues.txt` (bank unit tests). They run in CI and are reported,
+but do not fail it. The other known issues are:
+
+| issue | reason |
+|---|---|
+| way retirement, the way walker, set/way and address-range maintenance | not built yet |
+| scrubber, error log, lost-line list, correction write-back, refetch of a clean line after a data double-bit error (answered SLVERR today) | not built yet |
+| sticky unsupported-request status and its interrupt bit | not built yet, the ingress answers SLVERR but does not report it |
+| timing | `make synth` reports -4.71 ns worst setup slack at 80 MHz on the slow corner. Every failing path starts in the bank: the tag RAM output through the syndrome check, directory decision and victim choice into the write-back buffer, the data RAM enable and the P2 registers, and the MSHR pass offer into the P0 grant. The pipelining planned for them is listed in `syn/README.rst`. |
+| a data double-bit error in an L2-dirty line found by an eviction or a clean | the line is written to memory as read, without an error, because the lost-line list is not built (found by reading the write-back path, no test yet) |
+| a request NACKed because no MSHR was free can miss its wake-up | bank unit test `random` seed 9 on the large build hangs (listed in `dv/unit/bank/known_issues.txt`) |
+| CleanShared snoop to an L1 holding the line dirty | the block stops treating the L1 as owner when it passes dirty data, so an ACE L1 that keeps the line UniqueClean after such a snoop could later store without being snooped; the specification requires the L1 to keep at most a shared copy (found by reasoning) |
+| a miss that finds every allowed way only reserved | the block answers SLVERR when no transaction holds a way in the set; whether a woken waiter's reservation is always counted there was not checked (found by reading, no test) |
+| RAM wrapper back door | the testbenches compile the RAM wrappers with the simulation-only define `FL2_SRAM_BACKDOOR`; no test runs the wrappers without it |
+| CI time | about 56 minutes for `.ci/run` on a shared, heavily loaded 8-core machine, against an aim of ten minutes |
+| coverage and formal targets | not built yet |
