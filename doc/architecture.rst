@@ -460,6 +460,40 @@ newer write to the line is never overwritten by stale corrected data. The log
 will keep the first error in full (bank, set, way, address, array, class)
 with corrected and uncorrectable counters and an overflow bit.
 
+Protocol models
+---------------
+
+Two Murphi models under ``model/`` check the protocol before and beside the
+RTL: one of the messages, for two cores and two lines, and one of the bank
+pipeline of the formal build, cycle by cycle, with its tables. ``make model``
+runs both with rumur and fails on an error, a broken invariant or a deadlock.
+``model/README.rst`` gives their sizes, run times and what each leaves out.
+Every counterexample they found is a directed test input in
+``dv/tests/cases/``, replayed by the top-level testbench as ``case_<name>``.
+
+The models found two faults in the plan. First, a core that answers a
+CleanShared snoop with dirty data may keep the line UniqueClean, store to it
+and write it back. If that WriteBack merges before the late snoop data
+arrives, the old snoop data must not overwrite it, so snoop data from a core
+whose write merged after the snoop was sent is dropped, while data that
+arrives after a write that merged before the snoop left the snoop port is
+newer and is kept. The RTL today lets the later arrival win, which matters
+only for an L1 that keeps the line unique after passing dirty data, and the
+interface specification forbids that for now. Second, a request that meets
+the victim line of an MSHR waits for the next release in its set without a
+line reservation, because a reservation on the victim line would be held for
+a core that never asks for it. The RTL already does this.
+
+The models also fixed these rules. An Evict that meets a victim whose
+eviction has ended is only acknowledged and leaves the reused write-back
+entry alone. After a ReadShared snoop, an answer with IsShared and data but
+no PassDirty keeps the core as owner, since a UniqueClean owner passing clean
+data looks the same as a UniqueDirty owner keeping SharedDirty, and any other
+IsShared answer clears the owner. A ReadShared from the recorded owner, which
+must have dropped a UniqueClean line silently, clears the owner. When AC and
+the first R beat of the same line fall in one cycle, AC goes and the read
+response is discarded and replayed.
+
 Reconfiguration and maintenance
 -------------------------------
 
