@@ -848,6 +848,10 @@ The block relies on the following from each L1, in addition to the ACE rules.
   time is answered IsShared = 1, DataTransfer = 0, and the data travels with
   the write. A write-back that the L1 has not yet presented on AW must be
   cancelled or answered with the data, as the line is still in its cache.
+* A core that passes dirty data (PassDirty = 1) in answer to a CleanShared
+  snoop keeps at most a SharedClean copy. The block stops treating it as the
+  owner, so a UniqueClean copy kept there could later be written without a
+  snoop.
 * The Error bit of CRRESP is zero. The block does not use it.
 * The L1 answers every snoop without waiting for any of its own outstanding
   transactions.
