@@ -4,8 +4,11 @@
 // "snoopdelay <core> <cycles>"; '#' starts a comment line. Lines 0 and 1 are two
 // addresses in one set. A value is a hex byte written to every byte of the line. Each
 // line is issued once the one before it was taken by the block (or finished inside the
-// L1), and a request waits for the same core's earlier request to its line. An ACE
-// operation that the L1's state does not allow at that point is skipped and noted.
+// L1), and a request waits for the same core's earlier request to its line. A snoop
+// delay is the time from AC to CR, and the answer is decided at the CR unless an Evict
+// needs it earlier. A clean copy is dropped before ReadShared or ReadUnique is sent
+// again, and an ACE operation that the L1's state still does not allow is skipped and
+// noted.
 
   // Words of a line; $sscanf cannot tell how many fields a short line had
   function automatic void split_words(string text, ref string words[$]);
@@ -39,8 +42,17 @@
       "Load": req = l1_request(core, REQ_LOAD, addr);
       "Store": req = l1_request(core, REQ_STORE, addr, data, '1);
       "Drop": req = l1_request(core, REQ_DROP, addr);
-      "ReadShared": if (current == L1_I) req = l1_request(core, REQ_LOAD, addr);
-      "ReadUnique": if (current == L1_I) req = l1_request(core, REQ_UPGRADE, addr);
+      "ReadShared", "ReadUnique": begin
+        if (current == L1_UC || (current == L1_SC && op == "ReadShared")) begin
+          l1_wait(l1_request(core, REQ_DROP, addr));
+          current = l1_state(core, addr);
+        end
+        if (current == L1_I && op == "ReadShared") req = l1_request(core, REQ_LOAD, addr);
+        if (current inside {L1_I, L1_SC} && op == "ReadUnique") begin
+          req = l1_request(core, REQ_UPGRADE, addr);
+          req.read_unique = 1'b1;
+        end
+      end
       "CleanUnique": begin
         if (current inside {L1_SC, L1_SD}) req = l1_request(core, REQ_UPGRADE, addr);
       end
@@ -59,7 +71,20 @@
           req = l1_request(core, op == "WriteBack" ? REQ_EVICT : REQ_CLEAN, addr);
         end
       end
-      "Evict": if (current inside {L1_UC, L1_SC}) req = l1_request(core, REQ_EVICT, addr);
+      "Evict": begin
+        // A dirty copy waits a while for the snoop it races, answers it at once and keeps
+        // a clean copy to evict
+        for (int i = 0; i < 100 && current inside {L1_UD, L1_SD} &&
+             !l1[core].snoop_undecided(addr_line(addr)); i++) begin
+          @(posedge clk);
+          current = l1_state(core, addr);
+        end
+        if (current inside {L1_UD, L1_SD} && l1[core].snoop_undecided(addr_line(addr))) begin
+          l1[core].decide_now(addr_line(addr), 1'b1);
+          current = l1_state(core, addr);
+        end
+        if (current inside {L1_UC, L1_SC}) req = l1_request(core, REQ_EVICT, addr);
+      end
       "CleanShared": req = l1_request(core, REQ_CLEAN_SHARED, addr);
       "CleanInvalid": req = l1_request(core, REQ_CLEAN_INVALID, addr);
       "MakeInvalid": req = l1_request(core, REQ_MAKE_INVALID, addr);

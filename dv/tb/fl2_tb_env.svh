@@ -285,6 +285,15 @@
     end
   endfunction
 
+  // Percent of snoops decided before their CR is due, so the L1 acts on the new state
+  // (an Evict, a store) before the block has the answer
+  function automatic void set_early_decisions(int core, int unsigned pct);
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (core >= 0 && c != core) continue;
+      l1[c].early_decide_pct = pct;
+    end
+  endfunction
+
   // Percent of cycles with RREADY, BREADY and ACREADY high
   function automatic void set_ready_pct(int core, int unsigned r_pct, int unsigned b_pct,
                                         int unsigned ac_pct);

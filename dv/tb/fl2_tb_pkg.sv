@@ -340,6 +340,10 @@ package fl2_tb_pkg;
     int unsigned invalidating[line_addr_t];
     fl2_tb_pending_write writes[line_addr_t][$];
 
+    // Version at which bytes last became undefined; only a read started since then may
+    // give them their value
+    int unsigned undefined_since[line_addr_t];
+
     // Lines of new requests, loaded from the memory model before the next edge's work
     line_addr_t unknown[$];
 
@@ -382,6 +386,7 @@ package fl2_tb_pkg;
       value[line] = data;
       defined[line] = '1;
       version[line]++;
+      undefined_since.delete(line);
       acquiring[line] = 0;
       invalidating[line] = 0;
       writes.delete(line);
@@ -426,7 +431,7 @@ package fl2_tb_pkg;
     function bit check_since(line_addr_t line, line_data_t data, line_strb_t mask,
                              int unsigned start_version, output string detail);
       line_data_t cmask;
-      if (check(line, data, mask, 1'b1, detail)) return 1'b1;
+      if (check(line, data, mask, 1'b1, start_version, detail)) return 1'b1;
       if (history.exists(line)) begin
         foreach (history[line][i]) begin
           if (history[line][i].version < start_version) continue;
@@ -491,6 +496,7 @@ package fl2_tb_pkg;
       if (failed) return;
       if (write.ambiguous || invalidating[line] > 0) begin
         defined[line] &= ~write.strb;
+        undefined_since[line] = version[line];
         ambiguous_count++;
       end else begin
         value[line] = merge_bytes(value[line], write.data, write.strb);
@@ -510,12 +516,13 @@ package fl2_tb_pkg;
       if (invalidating[line] > 0) invalidating[line]--;
       defined[line] = '0;
       version[line]++;
+      undefined_since[line] = version[line];
     endfunction
 
     // Data seen for the line, checked on the bytes of mask. Bytes that are not defined
     // adopt the value seen when no write of unknown order is pending.
     function bit check(line_addr_t line, line_data_t data, line_strb_t mask, bit adopt,
-                       output string detail);
+                       int unsigned start_version, output string detail);
       line_strb_t compare;
       line_strb_t wrong;
       line_data_t cmask;
@@ -552,7 +559,8 @@ package fl2_tb_pkg;
           return 1'b0;
         end
       end
-      if (adopt && !pending(line)) begin
+      if (adopt && !pending(line) &&
+          (!undefined_since.exists(line) || start_version >= undefined_since[line])) begin
         value[line] = merge_bytes(value[line], data, mask & ~defined[line]);
         defined[line] |= mask;
       end
@@ -587,6 +595,7 @@ package fl2_tb_pkg;
     txn_kind_e kind;
     bit write;
     bit final_step = 1'b1;
+    bit prerequisite = 1'b0;
     line_addr_t line;
     addr_t addr;
     logic [7:0] len = 8'd3;
@@ -648,6 +657,7 @@ package fl2_tb_pkg;
     line_data_t data;
     line_strb_t strb;
     bit via_make_unique = 1'b0;
+    bit read_unique = 1'b0;
     logic [7:0] len = 8'd3;
     logic [2:0] size = 3'd4;
     logic [1:0] burst = BURST_INCR;
@@ -669,7 +679,9 @@ package fl2_tb_pkg;
   class fl2_tb_snoop;
     line_addr_t line;
     logic [3:0] kind;
-    longint unsigned due;
+    longint unsigned decide_due;
+    longint unsigned cr_due;
+    bit keep_clean;
     logic [4:0] resp;
     bit write_pending;
     txn_kind_e write_kind;
@@ -701,6 +713,7 @@ package fl2_tb_pkg;
     int unsigned cd_gap_pct = 0;
     int unsigned snoop_delay_min = 0;
     int unsigned snoop_delay_max = 8;
+    int unsigned early_decide_pct = 0;
     int unsigned ack_delay_max = 2;
     int unsigned read_id_min = 0;
     int unsigned read_id_max = 15;
@@ -903,7 +916,7 @@ package fl2_tb_pkg;
       txn.accepted = 1'b1;
       trace(core, txn.line, $sformatf("AR taken: %s", txn.describe()));
       read_order[txn.id].push_back(txn);
-      if (txn.req != null && txn.final_step) txn.req.accepted = 1'b1;
+      if (txn.req != null && !txn.prerequisite) txn.req.accepted = 1'b1;
     endfunction
 
     function void aw_accepted();
@@ -912,7 +925,7 @@ package fl2_tb_pkg;
       txn.accepted = 1'b1;
       trace(core, txn.line, $sformatf("AW taken: %s", txn.describe()));
       write_order[txn.id].push_back(txn);
-      if (txn.req != null && txn.final_step) txn.req.accepted = 1'b1;
+      if (txn.req != null && !txn.prerequisite) txn.req.accepted = 1'b1;
     endfunction
 
     function void w_accepted();
@@ -939,7 +952,7 @@ package fl2_tb_pkg;
       return 1'b0;
     endfunction
 
-    function bit snoop_unprocessed(line_addr_t line);
+    function bit snoop_undecided(line_addr_t line);
       for (int i = snoops_processed; i < snoops.size(); i++) begin
         if (snoops[i].line == line) return 1'b1;
       end
@@ -1044,7 +1057,8 @@ package fl2_tb_pkg;
         spread = {BEATS_PER_LINE{in.rdata}};
         txn.rline = merge_bytes(txn.rline, spread, mask);
         txn.rmask |= mask;
-        if (txn.kind != TX_READ_NOSNOOP && !shadow.check(txn.line, spread, mask, 1'b1, detail)) begin
+        if (txn.kind != TX_READ_NOSNOOP &&
+            !shadow.check(txn.line, spread, mask, 1'b1, txn.start_version, detail)) begin
           tb_error($sformatf("%s: %s beat %0d returned stale data for line %08h:%s", name(),
                              txn.describe(), txn.beats, line_base(txn.line), detail));
         end
@@ -1251,13 +1265,35 @@ package fl2_tb_pkg;
         snoop.write_kind = busy[line].kind;
         snoop.write_pre_state = busy[line].pre_state;
       end
-      snoop.due = tb_cycle + random_range(snoop_delay_min, snoop_delay_max);
+      snoop.cr_due = tb_cycle + random_range(snoop_delay_min, snoop_delay_max);
+      snoop.decide_due = snoop.cr_due;
+      if (chance(early_decide_pct)) begin
+        snoop.decide_due = tb_cycle + random_range(0, int'(snoop.cr_due - tb_cycle));
+      end
       snoops.push_back(snoop);
       snoops_answered++;
     endfunction
 
+    // A snoop is decided (state change, answer, CD data) at its decision time, which may
+    // come before the time its CR is sent, so the L1 can act on the new state meanwhile
     function void process_snoops();
-      while (snoops_processed < snoops.size() && snoops[snoops_processed].due <= tb_cycle) begin
+      while (snoops_processed < snoops.size() &&
+             snoops[snoops_processed].decide_due <= tb_cycle) begin
+        answer_snoop(snoops[snoops_processed]);
+        snoops_processed++;
+      end
+    endfunction
+
+    // Decides every waiting snoop up to the last one to the line at once, keeping a clean
+    // copy of the line where the snoop type allows
+    function void decide_now(line_addr_t line, bit keep_clean);
+      int target;
+      target = -1;
+      for (int i = snoops_processed; i < snoops.size(); i++) begin
+        if (snoops[i].line == line) target = i;
+      end
+      while (int'(snoops_processed) <= target) begin
+        snoops[snoops_processed].keep_clean = keep_clean && snoops[snoops_processed].line == line;
         answer_snoop(snoops[snoops_processed]);
         snoops_processed++;
       end
@@ -1345,7 +1381,7 @@ package fl2_tb_pkg;
           ACSNOOP_READ_SHARED: begin
             if (dirty) begin
               transfer = 1'b1;
-              choice = random_range(0, 2);
+              choice = snoop.keep_clean ? 1 : random_range(0, 2);
               if (choice == 0) begin
                 next = L1_SD;
                 shared = 1'b1;
@@ -1358,14 +1394,14 @@ package fl2_tb_pkg;
                 pass_dirty = 1'b1;
               end
             end else begin
-              keep = chance(snoop_keep_pct);
+              keep = snoop.keep_clean || chance(snoop_keep_pct);
               transfer = chance(snoop_data_pct);
               shared = keep;
               next = keep ? L1_SC : L1_I;
             end
           end
           ACSNOOP_CLEAN_SHARED: begin
-            keep = chance(snoop_keep_pct);
+            keep = snoop.keep_clean || chance(snoop_keep_pct);
             shared = keep;
             if (dirty) begin
               transfer = 1'b1;
@@ -1391,7 +1427,7 @@ package fl2_tb_pkg;
       end
 
       if (transfer) begin
-        if (!shadow.check(line, data[line], '1, 1'b0, detail)) begin
+        if (!shadow.check(line, data[line], '1, 1'b0, 0, detail)) begin
           tb_error($sformatf("%s: own copy of line %08h differs from the shadow memory:%s",
                              name(), line_base(line), detail));
         end
@@ -1606,7 +1642,6 @@ package fl2_tb_pkg;
       l1_state_e current;
       current = get_state(req.line);
       if (shadow.blocked(req.line, kind)) return 1'b0;
-      if (kind inside {TX_WRITE_BACK, TX_WRITE_CLEAN} && snoop_unprocessed(req.line)) return 1'b0;
       txn = new_txn(req, kind, final_step);
       shape(txn);
       if (kind inside {TX_READ_NOSNOOP, TX_WRITE_NOSNOOP}) begin
@@ -1638,6 +1673,13 @@ package fl2_tb_pkg;
       return 1'b1;
     endfunction
 
+    // A write-back that makes way for the request's own transaction
+    function bit issue_prerequisite(fl2_tb_req req, txn_kind_e kind);
+      if (!issue_kind(req, kind, 1'b0)) return 1'b0;
+      busy[req.line].prerequisite = 1'b1;
+      return 1'b1;
+    endfunction
+
     // Moves a request on from the line's current state. Returns 1 if it issued a
     // transaction or finished.
     function bit advance(fl2_tb_req req);
@@ -1653,7 +1695,7 @@ package fl2_tb_pkg;
       case (req.kind)
         REQ_LOAD: begin
           if (current != L1_I) begin
-            if (!shadow.check(line, data[line], '1, 1'b0, detail)) begin
+            if (!shadow.check(line, data[line], '1, 1'b0, 0, detail)) begin
               tb_error($sformatf("%s: load hit on line %08h in %s returned stale data:%s",
                                  name(), line_base(line), state_name(current), detail));
             end
@@ -1685,6 +1727,7 @@ package fl2_tb_pkg;
             finish(req, null);
             return 1'b1;
           end
+          if (current == L1_SC && req.read_unique) return issue_kind(req, TX_READ_UNIQUE, 1'b0);
           if (current != L1_I) return issue_kind(req, TX_CLEAN_UNIQUE, 1'b0);
           return issue_kind(req, TX_READ_UNIQUE, 1'b0);
         end
@@ -1708,7 +1751,7 @@ package fl2_tb_pkg;
         end
         REQ_READ_NOSNOOP, REQ_WRITE_NOSNOOP, REQ_CLEAN_INVALID, REQ_MAKE_INVALID: begin
           // The L1 must not hold the line it sends these for
-          if (dirty) return issue_kind(req, TX_WRITE_BACK, 1'b0);
+          if (dirty) return issue_prerequisite(req, TX_WRITE_BACK);
           if (clean) set_state(line, L1_I);
           case (req.kind)
             REQ_READ_NOSNOOP: return issue_kind(req, TX_READ_NOSNOOP, 1'b1);
@@ -1718,7 +1761,7 @@ package fl2_tb_pkg;
           endcase
         end
         REQ_CLEAN_SHARED: begin
-          if (dirty) return issue_kind(req, TX_WRITE_CLEAN, 1'b0);
+          if (dirty) return issue_prerequisite(req, TX_WRITE_CLEAN);
           return issue_kind(req, TX_CLEAN_SHARED, 1'b1);
         end
         REQ_RAW: begin
@@ -1801,7 +1844,7 @@ package fl2_tb_pkg;
 
       if (!(out.crvalid && !in.crready)) begin
         out.crvalid = 1'b0;
-        if (snoops_processed > 0 && !chance(cr_gap_pct)) begin
+        if (snoops_processed > 0 && snoops[0].cr_due <= tb_cycle && !chance(cr_gap_pct)) begin
           out.crvalid = 1'b1;
           out.crresp = snoops[0].resp;
         end

@@ -288,6 +288,7 @@
       // Use case 1: loads, stores, upgrades and evictions from every core
       "uc1_hot": begin
         uc1_mix();
+        set_early_decisions(-1, 30);
         pool_hot();
         gen_requests = 300;
       end
@@ -311,6 +312,7 @@
       end
       "uc1_backpressure": begin
         uc1_mix();
+        set_early_decisions(-1, 30);
         gen_weight[REQ_READ_NOSNOOP] = 2;
         gen_weight[REQ_WRITE_NOSNOOP] = 2;
         gen_make_unique_pct = 30;
@@ -341,6 +343,7 @@
       end
       "uc1_stress": begin
         uc1_mix();
+        set_early_decisions(-1, 30);
         gen_weight[REQ_READ_NOSNOOP] = 4;
         gen_weight[REQ_WRITE_NOSNOOP] = 3;
         gen_weight[REQ_CLEAN_SHARED] = 2;
