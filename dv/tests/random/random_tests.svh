@@ -8,6 +8,9 @@
   int unsigned gen_full_line_pct = 30;
   int unsigned gen_make_unique_pct = 0;
   int unsigned gen_resets = 0;
+  bit gen_pause_check = 1'b0;
+  bit gen_paused = 1'b0;
+  int unsigned gen_submitted = 0;
   addr_t gen_lines[$];
   int unsigned generators_running = 0;
 
@@ -142,11 +145,13 @@
     for (int unsigned n = 0; n < gen_requests; n++) begin
       while (1) begin
         for (int i = live.size() - 1; i >= 0; i--) if (live[i].done) live.delete(i);
-        if (live.size() < gen_in_flight && !in_reset) break;
+        if (live.size() < gen_in_flight && !in_reset && !gen_paused) break;
         @(posedge clk);
       end
       repeat (random_range(0, gen_gap_max)) @(posedge clk);
+      while (gen_paused) @(posedge clk);
       live.push_back(random_request(core));
+      gen_submitted++;
     end
     foreach (live[i]) l1_wait(live[i]);
     generators_running--;
@@ -172,6 +177,18 @@
     if (gen_resets > 0) begin
       fork
         reset_in_traffic();
+      join_none
+    end
+    // Halfway, everything drains and the L2 array is compared with the shadow memory
+    if (gen_pause_check) begin
+      fork
+        begin
+          while (gen_submitted < gen_requests * NUM_CORES / 2) @(posedge clk);
+          gen_paused = 1'b1;
+          wait_quiet();
+          check_l2_contents("halfway");
+          gen_paused = 1'b0;
+        end
       join_none
     end
     while (generators_running > 0) @(posedge clk);
@@ -390,6 +407,7 @@
   endtask
 
   function automatic void uc1_mix();
+    gen_pause_check = 1'b1;
     gen_weight[REQ_LOAD] = 30;
     gen_weight[REQ_STORE] = 30;
     gen_weight[REQ_UPGRADE] = 10;
