@@ -155,7 +155,8 @@ package fl2_bank_pkg;
     MCMD_RETIRE = 4'd8,
     MCMD_CLEAN_WB = 4'd9,
     MCMD_CANCEL = 4'd10,
-    MCMD_MERGE_DONE = 4'd11
+    MCMD_MERGE_DONE = 4'd11,
+    MCMD_REPEAT = 4'd12
   } mshr_cmd_e;
 
   typedef struct packed {

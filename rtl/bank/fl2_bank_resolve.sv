@@ -333,6 +333,8 @@ module fl2_bank_resolve
         n_rsp_valid = 1'b1;
         n_rsp_kind  = RSP_NACK;
         n_self_wake = 1'b1;
+        n_mcmd.cmd  = MCMD_REPEAT;
+        n_mcmd.idx  = '0;
       end
     end else begin
       n_fail   = row_double != '0;

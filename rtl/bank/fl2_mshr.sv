@@ -339,7 +339,10 @@ module fl2_mshr
   assign lb_rd_en   = stage_state == ST_LOADING;
   assign lb_rd_addr = {stage_mshr, stage_rd_beat};
 
-  // Retirement and wake-up
+  // Retirement and wake-up. The ingress replays every request of a woken port that was
+  // NACKed on this MSHR, whatever the reason for the wake, so a woken port also stops
+  // being a line waiter here. A stale bit would later reserve the line for a port with
+  // nothing left to bring back, and the MSHR would never retire again.
   core_idx_t wake_pointer;
 
   function automatic core_mask_t pick_waiter(core_mask_t waiters, core_idx_t start);
@@ -360,6 +363,7 @@ module fl2_mshr
   core_mask_t picked;
   core_mask_t retire_pick;
   core_mask_t retire_reserve;
+  core_mask_t retire_wake;
   core_mask_t release_left;
 
   assign ci = cmd.idx;
@@ -368,6 +372,7 @@ module fl2_mshr
   // Merged readers, or the write an MSHR prepared a line for, go first and alone
   assign retire_pick = (merged_ports[ci] != '0) ? '0 : picked;
   assign retire_reserve = reserved_ports[ci] | merged_ports[ci] | retire_pick;
+  assign retire_wake = merged_ports[ci] | retire_pick | way_waiters[ci];
   assign release_left = reserved_ports[ci] & ~cmd_port;
 
   logic retire_now;
@@ -588,6 +593,10 @@ module fl2_mshr
         MCMD_WAIT_WAY: begin
           way_waiters[ci] <= way_waiters[ci] | cmd_port;
         end
+        MCMD_REPEAT: begin
+          // A tag-error repeat is woken on MSHR 0 from P3
+          line_waiters[ci] <= line_waiters[ci] & ~cmd_port;
+        end
         MCMD_RELEASE: begin
           reserved_ports[ci] <= release_left;
           error_ports[ci] <= error_ports[ci] & ~cmd_port;
@@ -597,9 +606,9 @@ module fl2_mshr
             wake.ports <= picked | way_waiters[ci];
             wake.mshr <= ci;
             way_waiters[ci] <= '0;
+            line_waiters[ci] <= line_waiters[ci] & ~(picked | way_waiters[ci]);
             if (picked != '0) begin
               reserved_ports[ci] <= picked;
-              line_waiters[ci] <= line_waiters[ci] & ~picked;
               wake_pointer <= wake_pointer + core_idx_t'(1);
             end else begin
               state[ci] <= M_FREE;
@@ -637,12 +646,12 @@ module fl2_mshr
       if (retire_now) begin
         pass_busy[ci] <= 1'b0;
         merge[ci] <= 1'b0;
-        wake_valid <= (merged_ports[ci] | retire_pick | way_waiters[ci]) != '0;
-        wake.ports <= merged_ports[ci] | retire_pick | way_waiters[ci];
+        wake_valid <= retire_wake != '0;
+        wake.ports <= retire_wake;
         wake.mshr <= ci;
         way_waiters[ci] <= '0;
         merged_ports[ci] <= '0;
-        line_waiters[ci] <= line_waiters[ci] & ~retire_pick;
+        line_waiters[ci] <= line_waiters[ci] & ~retire_wake;
         if (retire_pick != '0) begin
           wake_pointer <= wake_pointer + core_idx_t'(1);
         end

@@ -15,8 +15,13 @@ module fl2_mshr_sva
     input mshr_idx_t cmd_idx,
     input logic cmd_takeover,
     input logic [MSHR_COUNT_W-1:0] free_count,
+    input core_mask_t line_waiters[NUM_MSHRS],
+    input core_mask_t way_waiters[NUM_MSHRS],
+    input core_mask_t merged_ports[NUM_MSHRS],
+    input core_mask_t reserved_ports[NUM_MSHRS],
     input logic wake_valid,
     input core_mask_t wake_ports,
+    input mshr_idx_t wake_mshr,
     input logic r_valid,
     input logic r_ready,
     input mshr_idx_t r_id,
@@ -82,6 +87,23 @@ module fl2_mshr_sva
   assert property (wake_valid |-> wake_ports != '0)
   else $error("wake-up for no port");
 
+  // Waiters and reservations
+  for (genvar m = 0; m < NUM_MSHRS; m++) begin : gen_waiters
+    assert property (state[m] == M_FREE |-> line_waiters[m] == '0 && way_waiters[m] == '0
+                     && merged_ports[m] == '0 && reserved_ports[m] == '0)
+    else $error("free MSHR %0d still has waiters or a reservation", m);
+  end
+
+  // A woken port replays all its requests NACKed on that MSHR, so no line-waiter bit of
+  // it may survive the wake there. Such a bit could later reserve the line for nobody.
+  assert property (wake_valid |-> (line_waiters[wake_mshr] & wake_ports) == '0)
+  else
+    $error(
+        "MSHR %0d keeps woken ports %b as line waiters",
+        wake_mshr,
+        line_waiters[wake_mshr] & wake_ports
+    );
+
   // Fill beats only for MSHRs waiting for them
   assert property (r_valid && r_ready |-> state[r_id] == M_ACTIVE)
   else $error("fill beat for idle MSHR %0d", r_id);
@@ -104,8 +126,13 @@ bind fl2_mshr fl2_mshr_sva u_mshr_sva (
     .cmd_idx(cmd.idx),
     .cmd_takeover(cmd.alloc.takeover),
     .free_count(free_count),
+    .line_waiters(line_waiters),
+    .way_waiters(way_waiters),
+    .merged_ports(merged_ports),
+    .reserved_ports(reserved_ports),
     .wake_valid(wake_valid),
     .wake_ports(wake.ports),
+    .wake_mshr(wake.mshr),
     .r_valid(r_valid),
     .r_ready(r_ready),
     .r_id(r_id),
