@@ -104,7 +104,6 @@ but do not fail it. The other known issues are:
 | sticky unsupported-request status and its interrupt bit | not built yet, the ingress answers SLVERR but does not report it |
 | timing | `make synth` reports -4.71 ns worst setup slack at 80 MHz on the slow corner. Every failing path starts in the bank: the tag RAM output through the syndrome check, directory decision and victim choice into the write-back buffer, the data RAM enable and the P2 registers, and the MSHR pass offer into the P0 grant. The pipelining planned for them is listed in `syn/README.rst`. |
 | a data double-bit error in an L2-dirty line found by an eviction or a clean | the line is written to memory as read, without an error, because the lost-line list is not built (found by reading the write-back path, no test yet) |
-| a request NACKed because no MSHR was free can miss its wake-up | bank unit test `random` seed 9 on the large build hangs (listed in `dv/unit/bank/known_issues.txt`) |
 | CleanShared snoop to an L1 holding the line dirty | the block stops treating the L1 as owner when it passes dirty data, so an ACE L1 that keeps the line UniqueClean after such a snoop could later store without being snooped; the specification requires the L1 to keep at most a SharedClean copy; the Murphi model found that a kept UniqueClean copy would also need snoop data dropped after a merged write, which the RTL does not do (found by the model and by reasoning) |
 | a miss that finds every allowed way only reserved | the block answers SLVERR when no transaction holds a way in the set; whether a woken waiter's reservation is always counted there was not checked (found by reading, no test) |
 | RAM wrapper back door | the testbenches compile the RAM wrappers with the simulation-only define `FL2_SRAM_BACKDOOR`; no test runs the wrappers without it |
