@@ -6,13 +6,16 @@ TIMEOUT ?= 1800
 
 IDS := $(shell awk -F'\t' '/^m[0-9]/ {print $$1}' mutants.tsv)
 
-.PHONY: mutants mutants-all $(IDS)
+.PHONY: mutants mutants-all equiv $(IDS)
 
 mutants:
 	$(PYTHON) run.py --jobs $(JOBS) --timeout $(TIMEOUT)
 
 mutants-all:
 	$(PYTHON) run.py --all --jobs $(JOBS) --timeout $(TIMEOUT)
+
+equiv:
+	$(PYTHON) run.py --prove --jobs $(JOBS) --timeout $(TIMEOUT)
 
 $(IDS):
 	$(PYTHON) run.py --timeout $(TIMEOUT) $@

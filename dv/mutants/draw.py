@@ -2,6 +2,7 @@
 """Draw RTL lines for mutation testing with shuf and append them to mutants.tsv."""
 
 import argparse
+import difflib
 import hashlib
 import re
 import subprocess
@@ -12,6 +13,7 @@ from pathlib import Path
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[1]
 TABLE = HERE / "mutants.tsv"
+REMOVED = HERE / "removed.tsv"
 UNITS = ["mem", "array", "axi", "regs", "ingress", "snoop", "bank"]
 TESTS = {"mem": "sram", "array": "array", "axi": "axi", "regs": "regs",
          "ingress": "ingress", "snoop": "ingress", "bank": "bank"}
@@ -24,6 +26,8 @@ HEADER = """\
 # Drawn by draw.py: shuf --random-source over the control and the datapath lines,
 # {rule}
 """
+
+LINES_AT = re.compile(r"^# Line numbers refer to commit (\w+)\.$")
 
 REDRAW_RULE = ("a drawn line that no operator fits is skipped and the next line of the "
                "same shuffled pool is taken.")
@@ -415,6 +419,60 @@ def read_table():
     return header, rows
 
 
+def write_table(header, rows):
+    with open(TABLE, "w") as table:
+        table.write("\n".join(header) + "\n")
+        table.write("\t".join(COLUMNS) + "\n")
+        for row in rows:
+            table.write("\t".join(row[column] for column in COLUMNS) + "\n")
+
+
+def git(*arguments):
+    result = subprocess.run(["git", "-C", str(ROOT)] + list(arguments),
+                            capture_output=True, text=True)
+    return result.stdout if result.returncode == 0 else None
+
+
+def relocate(header, rows):
+    """Carry every row's line number from the commit in the header to HEAD.
+
+    Rows whose line was edited or deleted since go to removed.tsv."""
+    head = (git("rev-parse", "--short", "HEAD") or "").strip()
+    base = next((match.group(1) for match in map(LINES_AT.match, header) if match), None)
+    # Without both commits every row would look gone, so stop instead
+    if not head or not base or git("rev-parse", "--verify", f"{base}^{{commit}}") is None:
+        sys.exit(f"cannot follow line numbers from commit {base} to HEAD, table left as it is")
+    kept, gone = [], []
+    for row in rows:
+        before = git("show", f"{base}:{row['file']}") if base else None
+        after = git("show", f"HEAD:{row['file']}")
+        moved = {}
+        if before is not None and after is not None:
+            before, after = before.splitlines(), after.splitlines()
+            matcher = difflib.SequenceMatcher(None, before, after, autojunk=False)
+            for tag, start, end, new_start, _ in matcher.get_opcodes():
+                if tag == "equal":
+                    for offset in range(end - start):
+                        moved[start + 1 + offset] = new_start + 1 + offset
+        line = moved.get(int(row["line"]))
+        if line and after[line - 1].strip() == row["old"]:
+            row["line"] = str(line)
+            kept.append(row)
+        else:
+            gone.append(row)
+    if gone:
+        new_file = not REMOVED.exists()
+        with open(REMOVED, "a") as removed:
+            if new_file:
+                removed.write("id\tfile\tline\told\treason\n")
+            for row in gone:
+                removed.write(f"{row['id']}\t{row['file']}\t{row['line']}\t{row['old']}\t"
+                              f"line edited or deleted between {base} and {head}\n")
+                print(f"{row['id']} moved to removed.tsv, its line is gone")
+    header = [text for text in header if not LINES_AT.match(text)]
+    return header + [f"# Line numbers refer to commit {head}."], kept
+
+
 def unit_of(path):
     return path.relative_to(ROOT / "rtl").parts[0]
 
@@ -432,7 +490,16 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--active", default="", help="comma-separated tests that pass now")
     parser.add_argument("--list", action="store_true", help="print the candidate pools only")
+    parser.add_argument("--relocate", action="store_true",
+                        help="only follow the table's line numbers to HEAD")
     args = parser.parse_args()
+
+    header, rows = read_table()
+    if rows and not args.list:
+        header, rows = relocate(header, rows)
+    if args.relocate:
+        write_table(header, rows)
+        return 0
 
     files = sorted(path for unit in UNITS for path in (ROOT / "rtl" / unit).glob("*.sv")
                    if not path.name.endswith("_sva.sv"))
@@ -450,11 +517,17 @@ def main():
                 print(line_class, key, texts[key][1].strip(), sep="\t")
         return 0
 
-    header, rows = read_table()
+    # Line numbers must match HEAD, so the RTL may hold no uncommitted edits
+    if rows and git("status", "--porcelain", "--", "rtl"):
+        sys.exit("rtl/ has uncommitted edits, commit or move them before a draw")
+
     taken = {f"{row['file']}:{row['line']}" for row in rows}
     covered = {row["unit"] for row in rows}
     active = set(filter(None, args.active.split(",")))
-    quota = {"control": args.count // 2, "datapath": args.count - args.count // 2}
+    # Keep the whole table half control
+    control = (len(rows) + args.count) // 2 - sum(row["class"] == "control" for row in rows)
+    control = min(args.count, max(0, control))
+    quota = {"control": control, "datapath": args.count - control}
     picked, skipped = [], []
 
     with tempfile.NamedTemporaryFile() as source:
@@ -483,7 +556,10 @@ def main():
         while quota[line_class] > 0 and take(line_class):
             pass
 
-    next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
+    used = [row["id"] for row in rows]
+    if REMOVED.exists():
+        used += [text.split("\t")[0] for text in REMOVED.read_text().splitlines()[1:]]
+    next_id = 1 + max((int(name[1:]) for name in used), default=0)
     new_rows = []
     for line_class, key in sorted(picked, key=lambda item: (
             UNITS.index(unit_of(texts[item[1]][0])), item[1].split(":")[0],
@@ -502,15 +578,14 @@ def main():
             "active": "yes" if test in active else "no", "waiver": "-"})
         next_id += 1
 
+    commit = (git("rev-parse", "--short", "HEAD") or "unknown").strip()
     if not header:
         header = HEADER.format(rule=REDRAW_RULE).splitlines()
-    header.append(f"# Draw with seed {args.seed}: {len(new_rows)} rows, "
+        header.append(f"# Line numbers refer to commit {commit}.")
+    count = f"{len(new_rows)} row" + ("" if len(new_rows) == 1 else "s")
+    header.insert(-1, f"# Draw with seed {args.seed} on commit {commit}: {count}, "
                   f"{len(skipped)} drawn lines skipped because no operator fits.")
-    with open(TABLE, "w") as table:
-        table.write("\n".join(header) + "\n")
-        table.write("\t".join(COLUMNS) + "\n")
-        for row in rows + new_rows:
-            table.write("\t".join(row[column] for column in COLUMNS) + "\n")
+    write_table(header, rows + new_rows)
     for key in skipped:
         print(f"skipped, no operator fits: {key}: {texts[key][1].strip()}")
     print(f"added {len(new_rows)} rows to {TABLE.relative_to(ROOT)}")
