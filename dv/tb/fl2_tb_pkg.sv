@@ -903,7 +903,7 @@ package fl2_tb_pkg;
     // Block outputs during reset and initialisation
     function void check_reset(ace_s2m_t in);
       if (in.arready || in.awready || in.wready || in.rvalid || in.bvalid || in.acvalid) begin
-        tb_error($sformatf("%s: ready or valid high in reset: AR %0b AW %0b W %0b R %0b B %0b AC %0b",
+        tb_error($sformatf("%s: in reset AR %0b AW %0b W %0b ready, R %0b B %0b AC %0b valid",
                            name(), in.arready, in.awready, in.wready, in.rvalid, in.bvalid,
                            in.acvalid));
       end
