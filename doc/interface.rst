@@ -844,9 +844,10 @@ The block relies on the following from each L1, in addition to the ACE rules.
 * A snooped core that holds the line dirty (UniqueDirty or SharedDirty)
   answers with DataTransfer = 1, except in the next case.
 * A WriteBack or WriteClean counts as outstanding from the cycle its
-  ``ace_awvalid`` is first asserted until its B. A snoop to the line in that
-  time is answered IsShared = 1, DataTransfer = 0, and the data travels with
-  the write. A write-back that the L1 has not yet presented on AW must be
+  ``ace_awvalid`` is first asserted until its B. A snoop to the line whose CR
+  is given in that time is answered IsShared = 1, DataTransfer = 0, and the
+  data travels with the write. What counts is the cycle of the CR, so an L1
+  may start such a write while a snoop waits for its answer. A write-back that the L1 has not yet presented on AW must be
   cancelled or answered with the data, as the line is still in its cache.
 * A core that passes dirty data (PassDirty = 1) in answer to a CleanShared
   snoop keeps at most a SharedClean copy. The block stops treating it as the
