@@ -108,4 +108,6 @@ but do not fail it. The other known issues are:
 | a miss that finds every allowed way only reserved | the block answers SLVERR when no transaction holds a way in the set; whether a woken waiter's reservation is always counted there was not checked (found by reading, no test) |
 | RAM wrapper back door | the testbenches compile the RAM wrappers with the simulation-only define `FL2_SRAM_BACKDOOR`; no test runs the wrappers without it |
 | CI time | about 56 minutes for `.ci/run` on a shared, heavily loaded 8-core machine, against an aim of ten minutes |
+| replay of the model cases that need an eviction | seven of the ten files in `dv/tests/cases/` need every core's allocation mask set to way 0 alone, and the case format has no mask directive yet, so their replays pass without reaching the eviction |
+| inclusion checker | inclusion is checked on every cycle in which an L1 state changes and in a sweep of all held lines every 32 cycles, so a holder bit dropped by the L2 alone for less than 32 cycles can be missed (`+sweep_interval=1` checks every cycle) |
 | coverage and formal targets | not built yet |
