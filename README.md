@@ -74,7 +74,7 @@ make -k -j4 --output-sync=target lint elab test
 | `make elab` | Yosys reads the whole design and rejects latches, combinational loops, undriven and multiply driven nets |
 | `make test` | unit tests under `dv/unit/` and the top-level tests under `dv/` on both builds, fixed seeds, random initial state, assertions on |
 | `make perf-latency`, `make perf-bandwidth`, `make perf-stream` | the performance tests alone |
-| `make mutants` | planted one-line RTL faults against their tests (not in CI yet) |
+| `make mutants` | 30 planted one-line RTL faults, each applied to a copy of the RTL and run against its test (not in CI yet, see the known issues) |
 | `make synth` | full-size synthesis of the large build and slow-corner timing (not in CI, about 40 minutes) |
 | `make model` | the Murphi models of the protocol and the bank pipeline (not in CI, needs the Debian package rumur) |
 
@@ -110,4 +110,5 @@ but do not fail it. The other known issues are:
 | CI time | about 56 minutes for `.ci/run` on a shared, heavily loaded 8-core machine, against an aim of ten minutes |
 | replay of the model cases that need an eviction | seven of the ten files in `dv/tests/cases/` need every core's allocation mask set to way 0 alone, and the case format has no mask directive yet, so their replays pass without reaching the eviction |
 | inclusion checker | inclusion is checked on every cycle in which an L1 state changes and in a sweep of all held lines every 32 cycles, so a holder bit dropped by the L2 alone for less than 32 cycles can be missed (`+sweep_interval=1` checks every cycle) |
+| mutation testing | `make mutants` fails: of the 30 mutants in `dv/mutants/mutants.tsv`, 19 are killed, 3 are proved equivalent, 2 are waived as equivalent, and 6 survive (m17, m18, m20, m24, m27, m28), so it is not in CI yet; the tests each survivor needs are listed in `dv/mutants/README.rst` |
 | coverage and formal targets | not built yet |
