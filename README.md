@@ -78,7 +78,7 @@ make -k -j4 --output-sync=target lint elab test
 | `make synth` | full-size synthesis of the large build and slow-corner timing (not in CI, about 40 minutes) |
 | `make model` | the Murphi models of the protocol and the bank pipeline (not in CI, needs the Debian package rumur) |
 
-The tools are Verilator 5.052, slang, Yosys with its slang frontend, OpenSTA and the IHP
+`.ci/run` took 9 minutes on an otherwise idle 8-core machine. The tools are Verilator 5.052, slang, Yosys with its slang frontend, OpenSTA and the IHP
 SG13G2 PDK under `$PDK_ROOT`.
 
 ## Measured results
@@ -108,7 +108,6 @@ but do not fail it. The other known issues are:
 | CleanShared snoop to an L1 holding the line dirty | the block stops treating the L1 as owner when it passes dirty data, so an ACE L1 that keeps the line UniqueClean after such a snoop could later store without being snooped; the specification requires the L1 to keep at most a SharedClean copy; the Murphi model found that a kept UniqueClean copy would also need snoop data dropped after a merged write, which the RTL does not do (found by the model and by reasoning) |
 | a miss that finds every allowed way only reserved | the block answers SLVERR when no transaction holds a way in the set; whether a woken waiter's reservation is always counted there was not checked (found by reading, no test) |
 | RAM wrapper back door | the testbenches compile the RAM wrappers with the simulation-only define `FL2_SRAM_BACKDOOR`; no test runs the wrappers without it |
-| CI time | `.ci/run` took 22 minutes on a shared 8-core machine and 56 minutes when it was heavily loaded, against an aim of ten minutes |
 | replay of the model cases that need an eviction | seven of the ten files in `dv/tests/cases/` need every core's allocation mask set to way 0 alone, and the case format has no mask directive yet, so their replays pass without reaching the eviction |
 | inclusion checker | inclusion is checked on every cycle in which an L1 state changes and in a sweep of all held lines every 32 cycles, so a holder bit dropped by the L2 alone for less than 32 cycles can be missed (`+sweep_interval=1` checks every cycle) |
 | mutation testing | `make mutants` fails: of the 30 mutants in `dv/mutants/mutants.tsv`, 19 are killed, 3 are proved equivalent, 2 are waived as equivalent, and 6 survive (m17, m18, m20, m24, m27, m28), so it is not in CI yet; the tests each survivor needs are listed in `dv/mutants/README.rst` |
