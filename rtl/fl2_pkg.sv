@@ -170,6 +170,67 @@ package fl2_pkg;
                       OP_MAKE_INVALID};
   endfunction
 
+  // Internal work in the banks (way walker, maintenance and scrubber)
+  typedef enum logic [2:0] {
+    WORK_RETIRE           = 3'd0,
+    WORK_CLEAN            = 3'd1,
+    WORK_INVALIDATE       = 3'd2,
+    WORK_CLEAN_INVALIDATE = 3'd3,
+    WORK_SCRUB            = 3'd4
+  } work_kind_e;
+
+  typedef enum logic [1:0] {
+    WALK_ENTRY = 2'd0,
+    WALK_WAY   = 2'd1,
+    WALK_ALL   = 2'd2,
+    WALK_RANGE = 2'd3
+  } walk_scope_e;
+
+  // A walk started by the register block in one bank
+  typedef struct packed {
+    work_kind_e kind;
+    walk_scope_e scope;
+    way_idx_t way;
+    set_idx_t set;
+    line_addr_t first_line;
+    line_addr_t last_line;
+  } walk_cmd_t;
+
+  // Error reports from a bank to the error log
+  typedef enum logic [2:0] {
+    ERR_CORRECTED    = 3'd0,
+    ERR_DOUBLE_CLEAN = 3'd1,
+    ERR_DOUBLE_DIRTY = 3'd2,
+    ERR_TAG_DOUBLE   = 3'd3,
+    ERR_MEM_READ     = 3'd4,
+    ERR_MEM_WRITE    = 3'd5
+  } err_class_e;
+
+  typedef enum logic [1:0] {
+    ERR_ARRAY_TAG    = 2'd0,
+    ERR_ARRAY_DATA   = 2'd1,
+    ERR_ARRAY_MEMORY = 2'd2
+  } err_array_e;
+
+  typedef struct packed {
+    err_class_e err_class;
+    err_array_e array;
+    set_idx_t set;
+    way_idx_t way;
+    line_addr_t line;
+  } err_report_t;
+
+  // Lost-line list of a bank
+  localparam int unsigned LOST_ENTRIES = 4;
+  localparam int unsigned LOST_IDX_W = $clog2(LOST_ENTRIES);
+
+  typedef logic [LOST_IDX_W-1:0] lost_idx_t;
+
+  typedef struct packed {
+    logic valid;
+    line_addr_t line;
+  } lost_entry_t;
+
   // ACE encodings
   localparam logic [3:0] ARSNOOP_READ_NOSNOOP = 4'b0000;
   localparam logic [3:0] ARSNOOP_READ_SHARED = 4'b0001;

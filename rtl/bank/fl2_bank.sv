@@ -31,10 +31,10 @@ module fl2_bank
 
   assign cfg.init_done = arr.init_done;
 
-  // Way retirement is not built yet, so no way is retired
+  // Ways out of allocation for every core
   way_mask_t retired;
 
-  assign retired = '0;
+  assign retired = cfg.retired;
 
   // Allocation masks and commit
   way_mask_t [NUM_CORES-1:0] mask_active;
@@ -92,6 +92,7 @@ module fl2_bank
   mshr_info_t pass_info;
   logic [NUM_CORES-1:0] grant_port;
   logic grant_pass;
+  logic grant_work;
   line_addr_t query_line;
   cam_t query_cam;
   logic p0_partial;
@@ -119,6 +120,27 @@ module fl2_bank
   logic staging_idle;
   line_data_t staging;
 
+  // Walker and scrubber work, the walker first
+  work_req_t walk_req;
+  work_req_t scrub_req;
+  work_req_t work_req;
+  logic walk_grant;
+  logic scrub_grant;
+
+  // The way walker and the scrubber are not built yet
+  assign walk_req = '0;
+  assign scrub_req = '0;
+  assign cfg.walk_busy = 1'b0;
+  assign cfg.walk_lost = 1'b0;
+  assign cfg.err_valid = 1'b0;
+  assign cfg.err_report = '0;
+  assign cfg.lost = '0;
+  assign cfg.lost_overflow = 1'b0;
+
+  assign work_req = walk_req.valid ? walk_req : scrub_req;
+  assign walk_grant = grant_work && walk_req.valid;
+  assign scrub_grant = grant_work && !walk_req.valid;
+
   fl2_bank_arb u_arb (
       .clk(clk),
       .rst_n(rst_n),
@@ -129,6 +151,9 @@ module fl2_bank
       .pass_valid(pass_req.valid),
       .pass_set(line_set(pass_req.line)),
       .pass_alloc_wb(pass_req.may_alloc_wb),
+      .work_valid(work_req.valid),
+      .work_set(line_set(work_req.line)),
+      .work_alloc_wb(work_req.may_alloc_wb),
       .p1_valid(p1_valid),
       .p1_set(line_set(p1_op.line)),
       .p1_wb_family(p1_op.pass == PASS_PORT && op_is_wb_family(p1_op.op)),
@@ -144,7 +169,8 @@ module fl2_bank
       .wb_free(wb_free),
       .staging_idle(staging_idle),
       .grant_port(grant_port),
-      .grant_pass(grant_pass)
+      .grant_pass(grant_pass),
+      .grant_work(grant_work)
   );
 
   assign req.ready = grant_port;
@@ -154,8 +180,10 @@ module fl2_bank
       .rst_n(rst_n),
       .grant_port(grant_port),
       .grant_pass(grant_pass),
+      .grant_work(grant_work),
       .port_req(req.req),
       .pass_req(pass_req),
+      .work_req(work_req),
       .pass_info(pass_info),
       .query_line(query_line),
       .query_cam(query_cam),

@@ -1,6 +1,7 @@
 // Bank input arbiter
 //
-// Internal passes go first, then the ports round-robin. An operation may not start
+// Internal passes go first, then work from the way walker or scrubber, then the ports
+// round-robin. An operation may not start
 // while an older one on its set is in P1 or P2, and nothing starts behind an
 // operation that may write the data RAM in P2, so that write never meets a P1 read.
 // Port requests also need an MSHR and a write-back entry to be free for them, counting
@@ -24,6 +25,11 @@ module fl2_bank_arb
     input set_idx_t pass_set,
     input logic pass_alloc_wb,
 
+    // Walker or scrubber work
+    input logic work_valid,
+    input set_idx_t work_set,
+    input logic work_alloc_wb,
+
     // Operations in flight
     input logic p1_valid,
     input set_idx_t p1_set,
@@ -43,7 +49,8 @@ module fl2_bank_arb
     input logic staging_idle,
 
     output logic [NUM_CORES-1:0] grant_port,
-    output logic grant_pass
+    output logic grant_pass,
+    output logic grant_work
 );
 
   logic [MSHR_COUNT_W:0] mshr_needed;
@@ -69,6 +76,15 @@ module fl2_bank_arb
   ) && (!pass_alloc_wb || ((WB_COUNT_W + 1)'(wb_free) > wb_needed));
 
   assign grant_pass = open && pass_ok;
+
+  // Walker or scrubber work
+  logic work_ok;
+
+  assign work_ok = work_valid && set_free(
+      work_set
+  ) && (!work_alloc_wb || ((WB_COUNT_W + 1)'(wb_free) > wb_needed));
+
+  assign grant_work = open && !pass_ok && work_ok;
 
   // Port eligibility
   logic [NUM_CORES-1:0] eligible;
@@ -106,7 +122,7 @@ module fl2_bank_arb
     for (int unsigned k = 0; k < NUM_CORES; k++) begin
       core_idx_t p;
       p = pointer + core_idx_t'(k);
-      if (open && !pass_ok && eligible[p] && grant_port == '0) begin
+      if (open && !pass_ok && !work_ok && eligible[p] && grant_port == '0) begin
         grant_port[p] = 1'b1;
       end
     end

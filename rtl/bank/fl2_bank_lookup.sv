@@ -9,8 +9,10 @@ module fl2_bank_lookup
     // Grants
     input logic [NUM_CORES-1:0] grant_port,
     input logic grant_pass,
+    input logic grant_work,
     input req_t [NUM_CORES-1:0] port_req,
     input pass_req_t pass_req,
+    input work_req_t work_req,
     input mshr_info_t pass_info,
 
     // MSHR lookup in P0
@@ -57,6 +59,13 @@ module fl2_bank_lookup
       p0_writes_data = pass_req.writes_data;
       p0_alloc_wb = pass_req.may_alloc_wb;
       p0_strb = pass_req.written;
+    end else if (grant_work && work_req.valid) begin
+      p0_op.pass = PASS_WORK;
+      p0_op.line = work_req.line;
+      p0_op.work = work_req.kind;
+      p0_op.by_line = work_req.by_line;
+      p0_op.way = work_req.way;
+      p0_alloc_wb = work_req.may_alloc_wb;
     end else begin
       for (int unsigned p = 0; p < NUM_CORES; p++) begin
         if (grant_port[p]) begin
@@ -76,7 +85,8 @@ module fl2_bank_lookup
     end
   end
 
-  assign p0_valid   = (grant_pass && pass_req.valid) || (grant_port != '0);
+  assign p0_valid = (grant_pass && pass_req.valid) || (grant_work && work_req.valid)
+      || (grant_port != '0);
 
   assign p0_partial = p0_valid && p0_op.partial;
   assign query_line = p0_op.line;

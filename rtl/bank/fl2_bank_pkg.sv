@@ -71,13 +71,15 @@ package fl2_bank_pkg;
   endfunction
 
   // Pipeline operation
-  typedef enum logic [1:0] {
-    PASS_PORT = 2'd0,
-    PASS_COMPLETE = 2'd1,
-    PASS_MERGE = 2'd2,
-    PASS_BLEND = 2'd3
+  typedef enum logic [2:0] {
+    PASS_PORT = 3'd0,
+    PASS_COMPLETE = 3'd1,
+    PASS_MERGE = 3'd2,
+    PASS_BLEND = 3'd3,
+    PASS_WORK = 3'd4
   } pass_e;
 
+  // Work operations name their way, and set/way work carries only the set in line
   typedef struct packed {
     pass_e pass;
     mshr_idx_t mshr;
@@ -87,7 +89,20 @@ package fl2_bank_pkg;
     slot_idx_t slot;
     logic replay;
     logic partial;
+    work_kind_e work;
+    logic by_line;
+    way_idx_t way;
   } pipe_op_t;
+
+  // Work request from the way walker or the scrubber
+  typedef struct packed {
+    logic valid;
+    work_kind_e kind;
+    logic by_line;
+    line_addr_t line;
+    way_idx_t way;
+    logic may_alloc_wb;
+  } work_req_t;
 
   // MSHR lookup of the operation in P0, registered for P1
   typedef struct packed {

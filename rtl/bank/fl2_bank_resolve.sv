@@ -618,6 +618,10 @@ module fl2_bank_resolve
           end
         end
 
+        // Walker and scrubber work is not built yet
+        default: begin
+        end
+
       endcase
 
       // A request that needs a new MSHR while none is left, besides the one kept for

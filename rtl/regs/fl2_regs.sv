@@ -171,6 +171,17 @@ module fl2_regs
   assign cfg.commit = commit_state == COMMIT_PULSE;
   assign cfg.mask_next = mask_pending;
 
+  // Retirement, maintenance, scrubbing and the error log are not built yet
+  assign cfg.retired = '0;
+  assign cfg.walk_start = '0;
+  assign cfg.walk_cmd = '0;
+  assign cfg.walk_rate = 8'd8;
+  assign cfg.scrub_enable = 1'b0;
+  assign cfg.scrub_interval = 24'h00_1000;
+  assign cfg.lost_clear = '0;
+  assign cfg.lost_clear_entry = '0;
+  assign cfg.lost_clear_all = 1'b0;
+
   // Commit status, cleared by software or by the next accepted commit
   logic status_write;
 

@@ -292,6 +292,21 @@ module fl2_top
     assign bank_cfg[bank].commit = cfg_bus.commit;
     assign cfg_bus.commit_done[bank] = bank_cfg[bank].commit_done;
     assign cfg_bus.init_done[bank] = bank_cfg[bank].init_done;
+    assign bank_cfg[bank].retired = cfg_bus.retired;
+    assign bank_cfg[bank].walk_start = cfg_bus.walk_start[bank];
+    assign bank_cfg[bank].walk_cmd = cfg_bus.walk_cmd;
+    assign bank_cfg[bank].walk_rate = cfg_bus.walk_rate;
+    assign cfg_bus.walk_busy[bank] = bank_cfg[bank].walk_busy;
+    assign cfg_bus.walk_lost[bank] = bank_cfg[bank].walk_lost;
+    assign bank_cfg[bank].scrub_enable = cfg_bus.scrub_enable;
+    assign bank_cfg[bank].scrub_interval = cfg_bus.scrub_interval;
+    assign cfg_bus.err_valid[bank] = bank_cfg[bank].err_valid;
+    assign cfg_bus.err_report[bank] = bank_cfg[bank].err_report;
+    assign cfg_bus.lost[bank] = bank_cfg[bank].lost;
+    assign bank_cfg[bank].lost_clear = cfg_bus.lost_clear[bank];
+    assign bank_cfg[bank].lost_clear_entry = cfg_bus.lost_clear_entry;
+    assign bank_cfg[bank].lost_clear_all = cfg_bus.lost_clear_all;
+    assign cfg_bus.lost_overflow[bank] = bank_cfg[bank].lost_overflow;
 
     // Memory side
     assign mem_bus.ar_valid[bank] = bank_mem[bank].ar_valid;

@@ -334,6 +334,17 @@ module fl2_bank_smoke_tb;
 
   always @(posedge clk) if (mem.ar_valid && mem.ar_ready) reads_issued++;
 
+  // Retirement, walks, scrubbing and lost-line clears stay idle in these tests
+  assign cfg.retired = '0;
+  assign cfg.walk_start = 1'b0;
+  assign cfg.walk_cmd = '0;
+  assign cfg.walk_rate = 8'd8;
+  assign cfg.scrub_enable = 1'b0;
+  assign cfg.scrub_interval = 24'h00_1000;
+  assign cfg.lost_clear = 1'b0;
+  assign cfg.lost_clear_entry = '0;
+  assign cfg.lost_clear_all = 1'b0;
+
   initial begin
     rst_n = 1'b0;
     req.valid = '0;

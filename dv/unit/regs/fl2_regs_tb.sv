@@ -59,6 +59,14 @@ module fl2_regs_tb;
     end
   endfunction
 
+  // Walker, scrubber and error status of the banks stay idle in these tests
+  assign cfg.walk_busy = '0;
+  assign cfg.walk_lost = '0;
+  assign cfg.err_valid = '0;
+  assign cfg.err_report = '0;
+  assign cfg.lost = '0;
+  assign cfg.lost_overflow = '0;
+
   // Bank models: initialisation after reset, commit_done under test control
   int unsigned init_delay[NUM_BANKS];
   bit banks_release;
