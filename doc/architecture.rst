@@ -50,13 +50,13 @@ Units
      - Merges the snoops of every bank onto AC, routes CR and CD back, holds
        snoops to lines the core may not be snooped on yet
    * - Bank pipeline
-     - bank, bank_pkg, bank_arb, bank_lookup, bank_resolve, bank_deliver,
-       plru, dir
+     - bank, bank_pkg, bank_arb, bank_lookup, bank_resolve, bank_decide,
+       bank_update, bank_deliver, plru, dir
      - one per bank
      - Arbitration, P0 to P3, same-set blocking, directory next state,
        victim choice within the allowed ways, responses, mask commit
    * - MSHR tracker
-     - mshr
+     - mshr, mshr_entries, mshr_stage
      - one per bank
      - Line CAM, one transaction per line, merged readers, waiters and
        wake-ups, way reservations, line buffer and staging register
@@ -214,12 +214,12 @@ operation then flows through four stages.
      - ``fl2_bank_lookup``
      - Operation select, MSHR CAM lookup, tag RAM read of the whole set
    * - P1
-     - ``fl2_bank_resolve``
+     - ``fl2_bank_decide``
      - Tag compare on the raw bits, tag syndrome check, directory decision
        (``fl2_dir``), victim choice (``fl2_plru``), speculative data RAM
        read of the hit or victim way
    * - P2
-     - ``fl2_bank_resolve``
+     - ``fl2_bank_update``
      - Tag and directory write of the whole row, data RAM write, MSHR
        allocate or update, write-back entry allocate, snoop request or NACK,
        data RAM output registered
@@ -228,8 +228,12 @@ operation then flows through four stages.
      - Data SECDED decode and correction, response, line delivered to a
        write-back entry or the staging register, partial-write merge
 
-``fl2_bank`` holds the stages together with the MSHRs, the snoop engine, the
-write-back buffer and the array controller, and applies mask commits.
+``fl2_bank_decide`` ends in the P2 registers, and ``fl2_bank_update`` drives
+the arrays, the MSHR command and the write-back allocation from them. It also
+keeps the failed sets and the corrected tag row that P1 reads. The two are
+wired together in ``fl2_bank_resolve``. ``fl2_bank`` holds the stages together
+with the MSHRs, the snoop engine, the write-back buffer and the array
+controller, and applies mask commits.
 
 The data RAM is used at most once per operation. Reads are speculative at
 P1. Writes happen at P2 from registered hit, syndrome and owner results,
@@ -386,6 +390,9 @@ copy, unless the MSHR's own snoop has already invalidated it.
 Fill beats and CD data land in the line buffer, one 128-bit beat per cycle.
 A 512-bit staging register per bank gathers the line, and one completion pass
 then writes the data array, the tag entry and the requester's read slot.
+``fl2_mshr`` wires two parts together. ``fl2_mshr_entries`` holds the CAM,
+the entries, the waiters, the wake-ups, the pass offers and the memory reads,
+and ``fl2_mshr_stage`` holds the line buffer and the staging register.
 
 Victims and memory
 ------------------

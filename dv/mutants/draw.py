@@ -436,26 +436,44 @@ def git(*arguments):
 def relocate(header, rows):
     """Carry every row's line number from the commit in the header to HEAD.
 
+    A row whose line left its file with an unchanged block of code around it, when a
+    unit is split, follows the block into the one file of the same folder that holds it.
     Rows whose line was edited or deleted since go to removed.tsv."""
     head = (git("rev-parse", "--short", "HEAD") or "").strip()
     base = next((match.group(1) for match in map(LINES_AT.match, header) if match), None)
     # Without both commits every row would look gone, so stop instead
     if not head or not base or git("rev-parse", "--verify", f"{base}^{{commit}}") is None:
         sys.exit(f"cannot follow line numbers from commit {base} to HEAD, table left as it is")
+
+    def follow(before, path, number, text, least=1):
+        after = git("show", f"HEAD:{path}")
+        if after is None:
+            return None
+        after = after.splitlines()
+        matcher = difflib.SequenceMatcher(None, before, after, autojunk=False)
+        for tag, start, end, new_start, _ in matcher.get_opcodes():
+            if tag == "equal" and start < number <= end and end - start >= least:
+                line = new_start + number - start
+                return line if after[line - 1].strip() == text else None
+        return None
+
     kept, gone = [], []
     for row in rows:
-        before = git("show", f"{base}:{row['file']}") if base else None
-        after = git("show", f"HEAD:{row['file']}")
-        moved = {}
-        if before is not None and after is not None:
-            before, after = before.splitlines(), after.splitlines()
-            matcher = difflib.SequenceMatcher(None, before, after, autojunk=False)
-            for tag, start, end, new_start, _ in matcher.get_opcodes():
-                if tag == "equal":
-                    for offset in range(end - start):
-                        moved[start + 1 + offset] = new_start + 1 + offset
-        line = moved.get(int(row["line"]))
-        if line and after[line - 1].strip() == row["old"]:
+        before = git("show", f"{base}:{row['file']}")
+        before = before.splitlines() if before is not None else None
+        number = int(row["line"])
+        line = follow(before, row["file"], number, row["old"]) if before else None
+        if line is None and before:
+            folder = str(Path(row["file"]).parent)
+            changed = (git("diff", "--name-only", base, "HEAD", "--", folder) or "").split()
+            # A lone common line is no evidence of a move, so ask for a block of five
+            found = [(path, follow(before, path, number, row["old"], 5))
+                     for path in changed if path != row["file"] and path.endswith(".sv")]
+            found = [(path, line) for path, line in found if line]
+            if len(found) == 1:
+                print(f"{row['id']} follows its line to {found[0][0]}")
+                row["file"], line = found[0]
+        if line:
             row["line"] = str(line)
             kept.append(row)
         else:

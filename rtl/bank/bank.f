@@ -3,8 +3,12 @@ fl2_plru.sv
 fl2_dir.sv
 fl2_bank_arb.sv
 fl2_bank_lookup.sv
+fl2_bank_decide.sv
+fl2_bank_update.sv
 fl2_bank_resolve.sv
 fl2_bank_deliver.sv
+fl2_mshr_entries.sv
+fl2_mshr_stage.sv
 fl2_mshr.sv
 fl2_snoop_engine.sv
 fl2_victim.sv

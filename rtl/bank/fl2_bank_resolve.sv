@@ -1,11 +1,4 @@
-// P1 and P2 of the bank pipeline: hit check, coherence decision and state updates
-//
-// P1 compares the raw tags of the set, checks the tag syndromes, looks the request up
-// in the directory, picks a victim on a miss and starts the data RAM read. Everything it
-// decides is registered, and P2 writes the tag row back whole, writes the data RAM,
-// updates the MSHRs and allocates write-back entries. A single-bit tag error cancels
-// the operation: P2 rewrites the corrected row, we keep that row in a register so the
-// repeat cannot meet the same bit again, and a port request is NACKed and woken at once.
+// P1 and P2 of the bank pipeline, the decision and the update that applies it
 module fl2_bank_resolve
   import fl2_pkg::*;
   import fl2_bank_pkg::*;
@@ -99,559 +92,12 @@ module fl2_bank_resolve
     output logic tag_double_event
 );
 
-  // Tag row in P1
-  set_idx_t set;
-  tag_t tag;
-  logic use_override;
-  logic override_valid;
-  logic override_fresh;
-  set_idx_t override_set;
-  tag_row_t override_row;
-  tag_row_t row_raw;
-  tag_row_t row_fixed;
-  way_mask_t row_single;
-  way_mask_t row_double;
-  way_mask_t usable;
-  way_mask_t valid_ways;
-  way_mask_t hit_ways;
-  logic hit;
-  way_idx_t hit_way;
-  tag_entry_t hit_entry_raw;
-  logic single_error;
-  logic [SETS_PER_BANK-1:0] failed_sets;
-  logic failed;
-
-  assign set = line_set(p1_op.line);
-  assign tag = line_tag(p1_op.line);
-  logic override_load;
   logic p1_override;
-
-  // The corrected-row match is registered from P0, so the row select comes from a flop
-  assign use_override = p1_override;
-  assign row_raw = use_override ? override_row : tag_rd_raw;
-  assign row_fixed = use_override ? override_row : tag_rd_fixed;
-  assign row_single = use_override ? '0 : tag_rd_single & ~retired;
-  assign row_double = use_override ? '0 : tag_rd_double & ~retired;
-  assign usable = ~retired & ~row_double;
-  assign single_error = p1_valid && (row_single != '0);
-  assign failed = failed_sets[set] || (row_double != '0);
-
-  always_comb begin
-    hit_way = '0;
-    for (int unsigned w = 0; w < NUM_WAYS; w++) begin
-      valid_ways[w] = row_raw[w].valid && usable[w];
-      hit_ways[w]   = row_raw[w].valid && row_raw[w].tag == tag && usable[w];
-    end
-    // A line sits in one way at most, so the hit way and entry are OR-ed together
-    // rather than picked by priority, which keeps them shallow
-    hit_entry_raw = '0;
-    for (int unsigned w = 0; w < NUM_WAYS; w++) begin
-      if (hit_ways[w]) begin
-        hit_way |= way_idx_t'(w);
-        hit_entry_raw |= row_raw[w];
-      end
-    end
-  end
-
-  assign hit = hit_ways != '0;
-
-  // Victim choice, invalid ways first
-  way_mask_t candidates;
-  way_mask_t invalid_candidates;
-  way_idx_t victim_way;
-  logic victim_ok;
-  tag_entry_t victim_entry;
-
-  assign candidates = mask_active[p1_op.port] & ~p1_cam.set_ways & usable;
-  assign invalid_candidates = candidates & ~valid_ways;
-  assign victim_ok = candidates != '0;
-  assign plru_set = set;
-  assign plru_candidates = candidates;
-
-  always_comb begin
-    victim_way = plru_victim;
-    if (invalid_candidates != '0) begin
-      for (int w = int'(NUM_WAYS) - 1; w >= 0; w--) begin
-        if (invalid_candidates[w]) victim_way = way_idx_t'(w);
-      end
-    end
-  end
-
-  assign victim_entry = row_raw[victim_way];
-  assign p1_victim_choice = p1_valid && p1_op.pass == PASS_PORT;
-
-  // Directory
-  logic internal;
-  way_idx_t line_way;
-  tag_entry_t entry;
-  core_mask_t snoop_targets;
-  logic [3:0] snoop_kind;
-  logic writer_is_owner;
-  tag_entry_t hit_entry;
-  tag_entry_t snooped_entry;
-  tag_entry_t fill_entry;
-  tag_entry_t write_entry;
-  tag_entry_t evict_entry;
-  tag_entry_t cleaned_entry;
-
-  assign internal = p1_op.pass != PASS_PORT;
-  assign line_way = (p1_op.pass inside {PASS_COMPLETE, PASS_BLEND}) ? p1_info.way : hit_way;
-  // Without a single-bit error the raw row is the corrected row, so decisions use the
-  // raw bits and keep the corrector off the P1 path
-  assign entry = (p1_op.pass inside {PASS_COMPLETE, PASS_BLEND}) ? row_raw[p1_info.way]
-      : hit_entry_raw;
-
-  fl2_dir u_dir (
-      .op(p1_op.op),
-      .requester(p1_op.port),
-      .entry(entry),
-      .fill_tag(tag),
-      .snooped(p1_info.snooped),
-      .kept(p1_info.kept),
-      .passed_dirty(p1_info.passed_dirty),
-      .snoop_targets(snoop_targets),
-      .snoop_kind(snoop_kind),
-      .writer_is_owner(writer_is_owner),
-      .hit_entry(hit_entry),
-      .snooped_entry(snooped_entry),
-      .fill_entry(fill_entry),
-      .write_entry(write_entry),
-      .evict_entry(evict_entry),
-      .cleaned_entry(cleaned_entry)
-  );
-
-  core_mask_t entry_owner;
-  core_mask_t victim_owner;
-
-  assign entry_owner  = entry.owner_valid ? core_mask_t'(1) << entry.owner : '0;
-  assign victim_owner = victim_entry.owner_valid ? core_mask_t'(1) << victim_entry.owner : '0;
-
-  // Decision
-  way_idx_t n_read_way;
-  logic n_tag_we;
-  logic n_entry_we;
-  way_idx_t n_way;
-  tag_entry_t n_entry;
-  logic n_read;
-  logic n_data_we;
-  logic n_from_staging;
-  word_mask_t n_word_mask;
-  mshr_cmd_t n_mcmd;
-  wb_alloc_t n_wb;
-  logic n_touch;
-  logic n_rsp_valid;
-  rsp_kind_e n_rsp_kind;
-  logic n_rsp_error;
-  logic n_rsp_shared;
-  mshr_idx_t n_rsp_mshr;
-  logic n_rsp_from_alloc;
-  logic n_rsp_line;
-  logic n_self_wake;
-  logic n_to_wb;
-  logic n_wb_from_alloc;
-  wb_idx_t n_wb_entry;
-  logic n_to_stage;
-  logic n_merge;
-  logic n_wb_read;
-  logic n_base_wb;
-  logic n_blend;
-  logic n_base_line;
-  logic n_fail;
-  logic n_override;
-
-  logic is_read_op;
-  logic wb_family;
-  logic line_busy;
-  logic line_reserved;
-  logic own_reservation;
-  logic passes;
-
-  assign is_read_op = p1_op.op inside {OP_READ_SHARED, OP_READ_UNIQUE, OP_READ_NOSNOOP};
-  assign wb_family  = op_is_wb_family(p1_op.op);
-
-  // A new MSHR is left for this operation after the one P2 may take now
-  logic mshr_available;
-
-  assign mshr_available = (MSHR_COUNT_W + 1)'(mshr_free_count)
-      > (MSHR_COUNT_W + 1)'(p2_alloc_mshr) + (MSHR_COUNT_W + 1)'(!wb_family);
-  assign line_busy = p1_cam.line_hit && !p1_cam.line_reserved;
-  assign line_reserved = p1_cam.line_hit && p1_cam.line_reserved;
-  assign own_reservation = line_reserved && p1_op.replay && p1_cam.reserved_ports[p1_op.port];
-  assign passes = own_reservation || (line_reserved && wb_family);
-
-  always_comb begin
-    n_tag_we = 1'b0;
-    n_entry_we = 1'b0;
-    n_way = line_way;
-    n_entry = entry;
-    n_read = 1'b0;
-    n_data_we = 1'b0;
-    n_from_staging = 1'b0;
-    n_word_mask = '1;
-    n_mcmd = '0;
-    n_mcmd.cmd = MCMD_NONE;
-    n_mcmd.port = p1_op.port;
-    n_mcmd.alloc.op = p1_op.op;
-    n_mcmd.alloc.port = p1_op.port;
-    n_mcmd.alloc.slot = p1_op.slot;
-    n_mcmd.alloc.line = p1_op.line;
-    n_mcmd.alloc.way = hit_way;
-    n_mcmd.alloc.snoop_kind = snoop_kind;
-    n_wb = '0;
-    n_touch = 1'b0;
-    n_rsp_valid = 1'b0;
-    n_rsp_kind = is_read_op ? RSP_DATA : RSP_DONE;
-    n_rsp_error = 1'b0;
-    n_rsp_shared = p1_op.op == OP_READ_SHARED;
-    n_rsp_mshr = '0;
-    n_rsp_from_alloc = 1'b0;
-    n_rsp_line = 1'b0;
-    n_self_wake = 1'b0;
-    n_to_wb = 1'b0;
-    n_wb_from_alloc = 1'b0;
-    n_wb_entry = '0;
-    n_to_stage = 1'b0;
-    n_merge = 1'b0;
-    n_wb_read = 1'b0;
-    n_base_wb = 1'b0;
-    n_blend = 1'b0;
-    n_base_line = 1'b0;
-    n_fail = 1'b0;
-    n_override = 1'b0;
-
-    if (!p1_valid) begin
-      n_tag_we = 1'b0;
-    end else if (single_error) begin
-      // Rewrite the corrected row and repeat the operation
-      n_tag_we   = 1'b1;
-      n_override = 1'b1;
-      if (internal) begin
-        n_mcmd.cmd = MCMD_CANCEL;
-        n_mcmd.idx = p1_op.mshr;
-        n_mcmd.merge_pass = p1_op.pass == PASS_MERGE;
-      end else begin
-        n_rsp_valid = 1'b1;
-        n_rsp_kind  = RSP_NACK;
-        n_self_wake = 1'b1;
-        n_mcmd.cmd  = MCMD_REPEAT;
-        n_mcmd.idx  = '0;
-      end
-    end else begin
-      n_fail   = row_double != '0;
-      n_tag_we = row_double != '0;
-
-      unique case (p1_op.pass)
-        PASS_PORT: begin
-          if (p1_cam.victim_hit) begin
-            // Line on its way out
-            if (p1_op.op inside {OP_WRITE_BACK, OP_WRITE_CLEAN}) begin
-              n_rsp_valid = 1'b1;
-              if (hit && writer_is_owner) begin
-                // Merge over the write-back entry, which may already hold earlier writes
-                n_wb_read = 1'b1;
-                n_to_wb = 1'b1;
-                n_wb_entry = p1_cam.victim_wb;
-                n_merge = 1'b1;
-                n_base_wb = 1'b1;
-                n_tag_we = 1'b1;
-                n_entry_we = 1'b1;
-                n_entry = write_entry;
-                n_mcmd.cmd = MCMD_WROTE;
-                n_mcmd.idx = p1_cam.victim_idx;
-                n_mcmd.victim_write = 1'b1;
-              end
-            end else if (p1_op.op == OP_EVICT) begin
-              n_rsp_valid = 1'b1;
-              if (hit) begin
-                n_tag_we = 1'b1;
-                n_entry_we = 1'b1;
-                n_entry = evict_entry;
-              end
-            end else begin
-              n_rsp_valid = 1'b1;
-              n_rsp_kind  = RSP_NACK;
-              // The eviction reserves nothing for its waiters, which miss and refetch
-              n_rsp_mshr  = p1_cam.victim_idx;
-              n_mcmd.cmd  = MCMD_WAIT_WAY;
-              n_mcmd.idx  = p1_cam.victim_idx;
-            end
-          end else if (line_busy) begin
-            // Line held by a transaction
-            if (p1_op.op inside {OP_WRITE_BACK, OP_WRITE_CLEAN}) begin
-              if (hit && writer_is_owner && !p1_op.partial) begin
-                n_rsp_valid = 1'b1;
-                n_data_we = 1'b1;
-                n_word_mask = strb_words(p1_strb);
-                n_tag_we = 1'b1;
-                n_entry_we = 1'b1;
-                n_entry = write_entry;
-                n_mcmd.cmd = MCMD_WROTE;
-                n_mcmd.idx = p1_cam.line_idx;
-              end else if (hit && writer_is_owner) begin
-                n_read = 1'b1;
-                n_to_stage = 1'b1;
-                n_merge = 1'b1;
-                n_mcmd.cmd = MCMD_MERGE_START;
-                n_mcmd.idx = p1_cam.line_idx;
-              end else begin
-                n_rsp_valid = 1'b1;
-              end
-            end else if (p1_op.op == OP_EVICT) begin
-              n_rsp_valid = 1'b1;
-              if (hit) begin
-                n_tag_we = 1'b1;
-                n_entry_we = 1'b1;
-                n_entry = evict_entry;
-              end
-            end else begin
-              n_rsp_valid = 1'b1;
-              n_rsp_kind = RSP_NACK;
-              n_rsp_mshr = p1_cam.line_idx;
-              n_mcmd.idx = p1_cam.line_idx;
-              n_mcmd.cmd = (p1_op.op inside {OP_READ_SHARED, OP_READ_NOSNOOP})
-                  && p1_cam.line_mergeable ? MCMD_WAIT_MERGED : MCMD_WAIT_LINE;
-            end
-          end else if (line_reserved && !passes) begin
-            n_rsp_valid = 1'b1;
-            n_rsp_kind  = RSP_NACK;
-            n_rsp_mshr  = p1_cam.line_idx;
-            n_mcmd.cmd  = MCMD_WAIT_LINE;
-            n_mcmd.idx  = p1_cam.line_idx;
-          end else if (own_reservation && p1_cam.error_ports[p1_op.port]) begin
-            // The fill this request waited on failed
-            n_rsp_valid = 1'b1;
-            n_rsp_error = 1'b1;
-            n_mcmd.cmd  = MCMD_RELEASE;
-            n_mcmd.idx  = p1_cam.line_idx;
-          end else begin
-            // Line free, or its reservation passed
-            if (own_reservation) begin
-              n_mcmd.cmd = MCMD_RELEASE;
-              n_mcmd.idx = p1_cam.line_idx;
-            end
-            n_mcmd.alloc.takeover = line_reserved;
-            n_mcmd.idx = p1_cam.line_idx;
-
-            if (hit) begin
-              n_touch = 1'b1;
-              unique case (p1_op.op)
-                OP_WRITE_BACK, OP_WRITE_CLEAN, OP_WRITE_NOSNOOP: begin
-                  if (p1_op.op == OP_WRITE_NOSNOOP && snoop_targets != '0) begin
-                    // Invalidate the holders first and have the write come back
-                    n_mcmd.cmd = MCMD_ALLOC;
-                    n_mcmd.alloc.snoop_targets = snoop_targets;
-                    n_mcmd.alloc.snoop_owner = entry_owner;
-                    n_mcmd.alloc.prep = 1'b1;
-                    n_rsp_valid = 1'b1;
-                    n_rsp_kind = RSP_NACK;
-                    n_rsp_from_alloc = 1'b1;
-                  end else if (p1_op.op != OP_WRITE_NOSNOOP && !writer_is_owner) begin
-                    n_rsp_valid = 1'b1;
-                  end else if (p1_op.partial) begin
-                    n_mcmd.cmd = MCMD_ALLOC;
-                    n_mcmd.alloc.merge = 1'b1;
-                    n_read = 1'b1;
-                    n_to_stage = 1'b1;
-                    n_merge = 1'b1;
-                  end else begin
-                    n_rsp_valid = 1'b1;
-                    n_data_we = 1'b1;
-                    n_word_mask = strb_words(p1_strb);
-                    n_tag_we = 1'b1;
-                    n_entry_we = 1'b1;
-                    n_entry = write_entry;
-                  end
-                end
-                OP_EVICT: begin
-                  n_rsp_valid = 1'b1;
-                  n_tag_we = 1'b1;
-                  n_entry_we = 1'b1;
-                  n_entry = evict_entry;
-                end
-                default: begin
-                  if (snoop_targets != '0) begin
-                    n_mcmd.cmd = MCMD_ALLOC;
-                    n_mcmd.alloc.snoop_targets = snoop_targets;
-                    n_mcmd.alloc.snoop_owner = entry_owner;
-                  end else if (op_is_clean(p1_op.op) && entry.dirty) begin
-                    // Write the line to memory and answer after the B
-                    n_mcmd.cmd = MCMD_ALLOC;
-                    n_mcmd.alloc.clean_wb = 1'b1;
-                    n_read = 1'b1;
-                    n_wb.valid = 1'b1;
-                    n_wb.line = p1_op.line;
-                    n_wb.dirty = 1'b1;
-                    n_wb.sealed = 1'b1;
-                    n_wb.notify = 1'b1;
-                    n_to_wb = 1'b1;
-                    n_wb_from_alloc = 1'b1;
-                  end else begin
-                    n_rsp_valid = 1'b1;
-                    n_read = is_read_op;
-                    n_tag_we = 1'b1;
-                    n_entry_we = 1'b1;
-                    n_entry = hit_entry;
-                  end
-                end
-              endcase
-            end else if (failed) begin
-              n_rsp_valid = 1'b1;
-              n_rsp_error = 1'b1;
-            end else if (op_is_clean(p1_op.op)) begin
-              // Answer once any write-back of the line still on its way to memory is done
-              n_mcmd.cmd = MCMD_ALLOC;
-              n_mcmd.alloc.drain = 1'b1;
-            end else if (wb_family || p1_op.op == OP_MAKE_INVALID) begin
-              n_rsp_valid = 1'b1;
-            end else if (!victim_ok) begin
-              n_rsp_valid = 1'b1;
-              if (p1_cam.set_any) begin
-                n_rsp_kind = RSP_NACK;
-                n_rsp_mshr = p1_cam.set_idx;
-                n_mcmd.cmd = MCMD_WAIT_WAY;
-                n_mcmd.idx = p1_cam.set_idx;
-              end else begin
-                n_rsp_error = 1'b1;
-              end
-            end else begin
-              // Miss: reserve the victim way and start the eviction and the fill
-              n_mcmd.cmd = MCMD_ALLOC;
-              n_mcmd.alloc.way = victim_way;
-              n_mcmd.alloc.miss = 1'b1;
-              n_mcmd.alloc.prep = p1_op.op == OP_WRITE_NOSNOOP;
-              n_rsp_valid = p1_op.op == OP_WRITE_NOSNOOP;
-              n_rsp_kind = RSP_NACK;
-              n_rsp_from_alloc = 1'b1;
-              if (victim_entry.valid) begin
-                n_mcmd.alloc.victim = 1'b1;
-                n_mcmd.alloc.victim_tag = victim_entry.tag;
-                n_mcmd.alloc.victim_dirty = victim_entry.dirty;
-                n_mcmd.alloc.snoop_targets = victim_entry.holders;
-                n_mcmd.alloc.snoop_kind = ACSNOOP_CLEAN_INVALID;
-                n_mcmd.alloc.snoop_owner = victim_owner;
-                if (victim_entry.dirty || victim_entry.owner_valid) begin
-                  n_mcmd.alloc.victim_wb = 1'b1;
-                  n_read = 1'b1;
-                  n_wb.valid = 1'b1;
-                  n_wb.line = make_line(victim_entry.tag, set, BANK_ID);
-                  n_wb.dirty = victim_entry.dirty;
-                  n_to_wb = 1'b1;
-                  n_wb_from_alloc = 1'b1;
-                end
-              end
-            end
-          end
-        end
-
-        PASS_COMPLETE: begin
-          n_mcmd.idx = p1_op.mshr;
-          n_mcmd.cmd = MCMD_RETIRE;
-          n_tag_we = 1'b1;
-          n_entry_we = 1'b1;
-          n_rsp_valid = !p1_info.prep;
-          if (p1_info.drain) begin
-            n_tag_we   = row_double != '0;
-            n_entry_we = 1'b0;
-          end else if (p1_info.miss && p1_info.fill_error) begin
-            // Failed fill: drop the reservation, the victim is already gone
-            n_entry = '0;
-            n_rsp_error = 1'b1;
-            n_mcmd.error = 1'b1;
-          end else if (p1_info.miss) begin
-            n_entry = fill_entry;
-            n_data_we = 1'b1;
-            n_from_staging = 1'b1;
-            n_rsp_line = 1'b1;
-            n_touch = 1'b1;
-          end else if (op_is_clean(
-                  p1_op.op
-              ) && !p1_info.clean_written && (entry.dirty || p1_info.passed_dirty != '0)) begin
-            // Clean step: copy the newest data to a write-back entry
-            n_entry = snooped_entry;
-            n_rsp_valid = 1'b0;
-            n_mcmd.cmd = MCMD_CLEAN_WB;
-            n_data_we = p1_info.buffered && p1_op.op == OP_CLEAN_SHARED;
-            n_from_staging = 1'b1;
-            n_read = !p1_info.buffered;
-            n_base_line = p1_info.buffered;
-            n_wb.valid = 1'b1;
-            n_wb.line = p1_op.line;
-            n_wb.dirty = 1'b1;
-            n_wb.sealed = 1'b1;
-            n_wb.notify = 1'b1;
-            n_to_wb = 1'b1;
-            n_wb_from_alloc = 1'b1;
-          end else if (op_is_clean(p1_op.op)) begin
-            // A write that merged after the copy for memory was taken keeps the line dirty
-            n_entry = cleaned_entry;
-            n_entry.dirty = cleaned_entry.valid && p1_info.rewritten;
-          end else begin
-            n_entry = snooped_entry;
-            n_touch = p1_op.op != OP_MAKE_INVALID;
-            n_data_we = p1_info.buffered && p1_op.op != OP_MAKE_INVALID;
-            n_from_staging = 1'b1;
-            n_rsp_line = p1_info.buffered;
-            n_read = is_read_op && !p1_info.buffered;
-          end
-        end
-
-        PASS_BLEND: begin
-          // Written bytes from the array over the staged snoop data
-          n_read = 1'b1;
-          n_to_stage = 1'b1;
-          n_blend = 1'b1;
-          n_base_line = 1'b1;
-        end
-
-        PASS_MERGE: begin
-          n_mcmd.idx  = p1_op.mshr;
-          n_mcmd.cmd  = MCMD_MERGE_DONE;
-          n_rsp_valid = 1'b1;
-          if (p1_info.merge_error || !hit) begin
-            n_rsp_error = 1'b1;
-          end else begin
-            n_data_we = 1'b1;
-            n_from_staging = 1'b1;
-            n_tag_we = 1'b1;
-            n_entry_we = 1'b1;
-            n_entry = write_entry;
-          end
-        end
-
-        // Walker and scrubber work is not built yet
-        default: begin
-        end
-
-      endcase
-
-      // A request that needs a new MSHR while none is left, besides the one kept for
-      // write-backs, waits for any MSHR to be released
-      if (n_mcmd.cmd == MCMD_ALLOC && !n_mcmd.alloc.takeover && !mshr_available && !wb_family) begin
-        n_tag_we = row_double != '0;
-        n_entry_we = 1'b0;
-        n_read = 1'b0;
-        n_data_we = 1'b0;
-        n_wb = '0;
-        n_touch = 1'b0;
-        n_to_wb = 1'b0;
-        n_wb_from_alloc = 1'b0;
-        n_to_stage = 1'b0;
-        n_merge = 1'b0;
-        n_wb_read = 1'b0;
-        n_base_wb = 1'b0;
-        n_rsp_valid = 1'b1;
-        n_rsp_kind = RSP_NACK;
-        n_rsp_error = 1'b0;
-        n_rsp_from_alloc = 1'b0;
-        n_rsp_mshr = mshr_busy_idx;
-        n_mcmd.cmd = MCMD_WAIT_WAY;
-        n_mcmd.idx = mshr_busy_idx;
-      end
-    end
-  end
-
-  // P2 registers
-  logic p2_op_partial;
+  tag_row_t override_row;
+  logic [SETS_PER_BANK-1:0] failed_sets;
+  logic override_used;
+  logic data_read;
+  logic [ROW_W-1:0] data_read_row;
   logic p2_tag_we;
   logic p2_entry_we;
   set_idx_t p2_set;
@@ -661,217 +107,145 @@ module fl2_bank_resolve
   logic p2_data_we;
   logic p2_from_staging;
   word_mask_t p2_word_mask;
-  line_data_t p2_data;
-  line_strb_t p2_strb;
   mshr_cmd_t p2_mcmd;
   wb_alloc_t p2_wb;
   logic p2_touch;
-  logic p2_rsp_valid;
-  rsp_kind_e p2_rsp_kind;
-  logic p2_rsp_error;
-  logic p2_rsp_shared;
   mshr_idx_t p2_rsp_mshr;
   logic p2_rsp_from_alloc;
-  logic p2_rsp_line;
-  logic p2_self_wake;
-  logic p2_read;
-  logic p2_to_wb;
   logic p2_wb_from_alloc;
   wb_idx_t p2_wb_entry;
-  logic p2_to_stage;
-  logic p2_merge;
   logic p2_wb_read;
-  logic p2_base_wb;
-  logic p2_blend;
-  logic p2_base_line;
   logic p2_fail;
   logic p2_override;
-  logic p2_single;
-  logic p2_double;
-  tag_row_t cleaned_row;
 
-  // Entries with a double-bit error are written back as invalid
-  always_comb begin
-    for (int unsigned w = 0; w < NUM_WAYS; w++) begin
-      cleaned_row[w] = row_double[w] ? '0 : row_fixed[w];
-    end
-  end
+  fl2_bank_decide #(
+      .BANK_ID(BANK_ID)
+  ) u_decide (
+      .clk(clk),
+      .rst_n(rst_n),
+      .p1_valid(p1_valid),
+      .p1_op(p1_op),
+      .p1_data(p1_data),
+      .p1_strb(p1_strb),
+      .p1_cam(p1_cam),
+      .p1_info(p1_info),
+      .tag_rd_raw(tag_rd_raw),
+      .tag_rd_fixed(tag_rd_fixed),
+      .tag_rd_single(tag_rd_single),
+      .tag_rd_double(tag_rd_double),
+      .p1_override(p1_override),
+      .override_row(override_row),
+      .failed_sets(failed_sets),
+      .override_used(override_used),
+      .mask_active(mask_active),
+      .retired(retired),
+      .plru_set(plru_set),
+      .plru_candidates(plru_candidates),
+      .plru_victim(plru_victim),
+      .data_read(data_read),
+      .data_read_row(data_read_row),
+      .wb_read(wb_read),
+      .wb_read_entry(wb_read_entry),
+      .mshr_free_count(mshr_free_count),
+      .mshr_busy_idx(mshr_busy_idx),
+      .p2_valid(p2_valid),
+      .p2_tag_we(p2_tag_we),
+      .p2_entry_we(p2_entry_we),
+      .p2_set(p2_set),
+      .p2_row(p2_row),
+      .p2_way(p2_way),
+      .p2_entry(p2_entry),
+      .p2_data_we(p2_data_we),
+      .p2_from_staging(p2_from_staging),
+      .p2_word_mask(p2_word_mask),
+      .p2_mcmd(p2_mcmd),
+      .p2_wb(p2_wb),
+      .p2_touch(p2_touch),
+      .p2_rsp_mshr(p2_rsp_mshr),
+      .p2_rsp_from_alloc(p2_rsp_from_alloc),
+      .p2_wb_from_alloc(p2_wb_from_alloc),
+      .p2_wb_entry(p2_wb_entry),
+      .p2_wb_read(p2_wb_read),
+      .p2_fail(p2_fail),
+      .p2_override(p2_override),
+      .p2_line(p2_line),
+      .p2_port(p2_port),
+      .p2_slot(p2_slot),
+      .p2_opcode(p2_opcode),
+      .p2_partial(p2_partial),
+      .p2_alloc_mshr(p2_alloc_mshr),
+      .p2_alloc_wb(p2_alloc_wb),
+      .d_rsp_valid(d_rsp_valid),
+      .d_rsp_kind(d_rsp_kind),
+      .d_rsp_error(d_rsp_error),
+      .d_rsp_shared(d_rsp_shared),
+      .d_rsp_line(d_rsp_line),
+      .d_self_wake(d_self_wake),
+      .d_read(d_read),
+      .d_to_wb(d_to_wb),
+      .d_to_stage(d_to_stage),
+      .d_merge(d_merge),
+      .d_base_wb(d_base_wb),
+      .d_blend(d_blend),
+      .d_base_line(d_base_line),
+      .d_data(d_data),
+      .d_strb(d_strb),
+      .p1_victim_choice(p1_victim_choice),
+      .tag_single_event(tag_single_event),
+      .tag_double_event(tag_double_event)
+  );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      p2_valid <= 1'b0;
-      p2_tag_we <= 1'b0;
-      p2_data_we <= 1'b0;
-      p2_mcmd <= '0;
-      p2_wb <= '0;
-      p2_touch <= 1'b0;
-      p2_rsp_valid <= 1'b0;
-      p2_self_wake <= 1'b0;
-      p2_read <= 1'b0;
-      p2_to_wb <= 1'b0;
-      p2_to_stage <= 1'b0;
-      p2_wb_read <= 1'b0;
-      p2_fail <= 1'b0;
-      p2_override <= 1'b0;
-      p2_single <= 1'b0;
-      p2_double <= 1'b0;
-      p2_alloc_wb <= 1'b0;
-    end else begin
-      p2_valid <= p1_valid;
-      p2_tag_we <= n_tag_we;
-      p2_data_we <= n_data_we;
-      p2_mcmd <= n_mcmd;
-      p2_wb <= n_wb;
-      p2_touch <= n_touch;
-      p2_rsp_valid <= n_rsp_valid;
-      p2_self_wake <= n_self_wake;
-      p2_read <= n_read;
-      p2_to_wb <= n_to_wb;
-      p2_to_stage <= n_to_stage;
-      p2_wb_read <= n_wb_read;
-      p2_fail <= n_fail;
-      p2_override <= n_override;
-      p2_single <= single_error;
-      p2_double <= p1_valid && row_double != '0;
-      p2_alloc_wb <= n_wb.valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (p1_valid) begin
-      p2_op_partial <= p1_op.partial;
-      p2_line <= p1_op.line;
-      p2_port <= p1_op.port;
-      p2_slot <= p1_op.slot;
-      p2_opcode <= p1_op.op;
-      p2_entry_we <= n_entry_we;
-      p2_set <= set;
-      p2_row <= cleaned_row;
-      p2_way <= n_way;
-      p2_entry <= n_entry;
-      p2_from_staging <= n_from_staging;
-      p2_word_mask <= n_word_mask;
-      p2_rsp_kind <= n_rsp_kind;
-      p2_rsp_error <= n_rsp_error;
-      p2_rsp_shared <= n_rsp_shared;
-      p2_rsp_mshr <= n_rsp_mshr;
-      p2_rsp_from_alloc <= n_rsp_from_alloc;
-      p2_rsp_line <= n_rsp_line;
-      p2_wb_from_alloc <= n_wb_from_alloc;
-      p2_wb_entry <= n_wb_entry;
-      p2_merge <= n_merge;
-      p2_base_wb <= n_base_wb;
-      p2_blend <= n_blend;
-      p2_base_line <= n_base_line;
-      p2_data <= p1_data;
-      p2_strb <= p1_strb;
-    end
-  end
-
-  assign p2_partial = p2_valid && p2_op_partial;
-  assign p2_alloc_mshr = p2_mcmd.cmd == MCMD_ALLOC && !p2_mcmd.alloc.takeover;
-
-  // P2: tag row write
-  always_comb begin
-    tag_wr_row = p2_row;
-    if (p2_entry_we) begin
-      tag_wr_row[p2_way] = p2_entry;
-    end
-  end
-
-  assign tag_wr_en = p2_tag_we;
-  assign tag_wr_set = p2_set;
-
-  // Data RAM: P1 read or P2 write, never both
-  assign data_en = n_read || p2_data_we;
-  assign data_we = p2_data_we;
-  assign data_row = p2_data_we ? {p2_set, p2_way} : {set, n_read_way};
-  assign data_word_mask = p2_word_mask;
-  assign data_wdata = p2_from_staging ? staging : p2_data;
-
-  assign n_read_way = (p1_op.pass == PASS_PORT && !hit) ? victim_way : line_way;
-
-  // P2: MSHR and write-back entry
-  mshr_idx_t alloc_idx;
-
-  assign alloc_idx = p2_mcmd.alloc.takeover ? p2_mcmd.idx : mshr_free_idx;
-
-  always_comb begin
-    mshr_cmd = p2_mcmd;
-    if (p2_mcmd.cmd == MCMD_ALLOC) begin
-      mshr_cmd.idx = alloc_idx;
-    end
-    wb_alloc = p2_wb;
-    wb_alloc.mshr = (p2_mcmd.cmd == MCMD_ALLOC) ? alloc_idx : p2_mcmd.idx;
-  end
-
-  assign plru_touch = p2_touch;
-  assign plru_touch_set = p2_set;
-  assign plru_touch_way = p2_way;
-
-  // Handed to P3
-  assign d_rsp_valid = p2_rsp_valid;
-  assign d_rsp_kind = p2_rsp_kind;
-  assign d_rsp_error = p2_rsp_error;
-  assign d_rsp_shared = p2_rsp_shared;
-  assign d_rsp_mshr = p2_rsp_from_alloc ? alloc_idx : p2_rsp_mshr;
-  assign d_rsp_line = p2_rsp_line;
-  assign d_self_wake = p2_self_wake;
-  assign d_read = p2_read;
-  assign d_to_wb = p2_to_wb;
-  assign d_wb_entry = p2_wb_from_alloc ? wb_free_idx : p2_wb_entry;
-  assign d_to_stage = p2_to_stage;
-  assign d_merge = p2_merge;
-  assign d_base_wb = p2_base_wb;
-
-  // Write-back entry read for a merge into an eviction; snoop beats into the buffer wait
-  // until the merged line is back
-  assign wb_read = n_wb_read;
-  assign wb_read_entry = p1_cam.victim_wb;
-  assign wb_merge_pending = n_wb_read || p2_wb_read;
-  assign d_blend = p2_blend;
-  assign d_base_line = p2_base_line;
-  assign d_data = p2_data;
-  assign d_strb = p2_strb;
-
-  // Failed sets and the corrected-row register
-  assign override_load = p2_override && (!override_fresh || override_set == p2_set);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      failed_sets <= '0;
-      override_valid <= 1'b0;
-      override_fresh <= 1'b0;
-      override_set <= '0;
-      p1_override <= 1'b0;
-    end else begin
-      if (p2_fail) begin
-        failed_sets[p2_set] <= 1'b1;
-      end
-      if (p1_valid && use_override && !single_error) begin
-        override_fresh <= 1'b0;
-      end
-      // A newer error waits until the held row has been used once, so two stuck
-      // sets cannot keep stealing the register from each other
-      p1_override <= p0_valid && (override_load ? p2_set == p0_set
-          : override_valid && override_set == p0_set);
-      if (override_load) begin
-        override_valid <= 1'b1;
-        override_fresh <= 1'b1;
-        override_set   <= p2_set;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (override_load) begin
-      override_row <= tag_wr_row;
-    end else if (p2_tag_we && override_valid && override_set == p2_set) begin
-      override_row <= tag_wr_row;
-    end
-  end
-
-  assign tag_single_event = p2_single;
-  assign tag_double_event = p2_double;
+  fl2_bank_update u_update (
+      .clk(clk),
+      .rst_n(rst_n),
+      .p0_valid(p0_valid),
+      .p0_set(p0_set),
+      .data_read(data_read),
+      .data_read_row(data_read_row),
+      .wb_read(wb_read),
+      .p2_tag_we(p2_tag_we),
+      .p2_entry_we(p2_entry_we),
+      .p2_set(p2_set),
+      .p2_row(p2_row),
+      .p2_way(p2_way),
+      .p2_entry(p2_entry),
+      .p2_data_we(p2_data_we),
+      .p2_from_staging(p2_from_staging),
+      .p2_word_mask(p2_word_mask),
+      .p2_data(d_data),
+      .p2_mcmd(p2_mcmd),
+      .p2_wb(p2_wb),
+      .p2_touch(p2_touch),
+      .p2_rsp_mshr(p2_rsp_mshr),
+      .p2_rsp_from_alloc(p2_rsp_from_alloc),
+      .p2_wb_from_alloc(p2_wb_from_alloc),
+      .p2_wb_entry(p2_wb_entry),
+      .p2_wb_read(p2_wb_read),
+      .p2_fail(p2_fail),
+      .p2_override(p2_override),
+      .override_used(override_used),
+      .p1_override(p1_override),
+      .override_row(override_row),
+      .failed_sets(failed_sets),
+      .tag_wr_en(tag_wr_en),
+      .tag_wr_set(tag_wr_set),
+      .tag_wr_row(tag_wr_row),
+      .data_en(data_en),
+      .data_we(data_we),
+      .data_row(data_row),
+      .data_word_mask(data_word_mask),
+      .data_wdata(data_wdata),
+      .plru_touch(plru_touch),
+      .plru_touch_set(plru_touch_set),
+      .plru_touch_way(plru_touch_way),
+      .mshr_free_idx(mshr_free_idx),
+      .wb_free_idx(wb_free_idx),
+      .staging(staging),
+      .mshr_cmd(mshr_cmd),
+      .wb_alloc(wb_alloc),
+      .wb_merge_pending(wb_merge_pending),
+      .d_rsp_mshr(d_rsp_mshr),
+      .d_wb_entry(d_wb_entry)
+  );
 
 endmodule

@@ -1,4 +1,4 @@
-// Assertions on the MSHRs, bound into fl2_mshr
+// Assertions on the MSHR entries, bound into fl2_mshr_entries
 module fl2_mshr_sva
   import fl2_pkg::*;
   import fl2_bank_pkg::*;
@@ -113,7 +113,7 @@ module fl2_mshr_sva
 
 endmodule
 
-bind fl2_mshr fl2_mshr_sva u_mshr_sva (
+bind fl2_mshr_entries fl2_mshr_sva u_mshr_sva (
     .clk(clk),
     .rst_n(rst_n),
     .state(state),

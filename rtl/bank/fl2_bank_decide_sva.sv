@@ -1,12 +1,10 @@
-// Assertions on P1 and P2, bound into fl2_bank_resolve
-module fl2_bank_resolve_sva
+// Assertions on the P1 decision, bound into fl2_bank_decide
+module fl2_bank_decide_sva
   import fl2_pkg::*;
   import fl2_bank_pkg::*;
 (
     input logic clk,
     input logic rst_n,
-    input logic n_read,
-    input logic p2_data_we,
     input logic p1_valid,
     input pass_e p1_pass,
     input mshr_idx_t p1_mshr,
@@ -23,9 +21,6 @@ module fl2_bank_resolve_sva
   endclocking
   default disable iff (!rst_n);
 
-  assert property (!(n_read && p2_data_we))
-  else $error("data RAM read and written in one cycle");
-
   assert property (p1_valid && !single_error |-> $onehot0(hit_ways))
   else $error("line found in two ways of one set");
 
@@ -39,11 +34,9 @@ module fl2_bank_resolve_sva
 
 endmodule
 
-bind fl2_bank_resolve fl2_bank_resolve_sva u_bank_resolve_sva (
+bind fl2_bank_decide fl2_bank_decide_sva u_bank_decide_sva (
     .clk(clk),
     .rst_n(rst_n),
-    .n_read(n_read),
-    .p2_data_we(p2_data_we),
     .p1_valid(p1_valid),
     .p1_pass(p1_op.pass),
     .p1_mshr(p1_op.mshr),

@@ -1,0 +1,639 @@
+// MSHR entries of one bank: line CAM, fills, waiters and wake-ups
+//
+// Each MSHR holds one line for one transaction, the (set, way) it occupies or has
+// reserved and, during an eviction, the victim line. Requests that find the line busy
+// are NACKed and recorded as waiters. When the transaction retires, the next waiter
+// in round-robin order and every merged reader are woken and the line stays reserved
+// for them until they come back.
+module fl2_mshr_entries
+  import fl2_pkg::*;
+  import fl2_bank_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Lookup in P0
+    input line_addr_t query_line,
+    output cam_t query_cam,
+
+    // Internal passes
+    input logic p1_valid,
+    input set_idx_t p1_set,
+    input logic p2_valid,
+    input set_idx_t p2_set,
+    input logic grant_pass,
+    output pass_req_t pass_req,
+    output mshr_info_t pass_info,
+
+    // Updates from P2 and P3
+    input mshr_cmd_t cmd,
+    input line_strb_t cmd_strb,
+    input wb_idx_t wb_free_idx,
+    input logic stage_write,
+
+    // Staging register
+    input mshr_idx_t stage_mshr,
+    input logic stage_loaded,
+    input logic stage_merging,
+    input logic stage_merged,
+    input logic stage_busy,
+    input logic stage_error,
+    input merge_req_t stage_merge,
+    output logic load_request,
+    output mshr_idx_t load_mshr,
+
+    // Resources
+    output logic [MSHR_COUNT_W-1:0] free_count,
+    output mshr_idx_t free_idx,
+    output mshr_idx_t busy_idx,
+    output logic [NUM_MSHRS-1:0] fill_pending,
+
+    // Snoop engine
+    input logic [NUM_MSHRS-1:0] snoop_done,
+    input logic [NUM_MSHRS-1:0] snoop_cr_data,
+    input snoop_result_t [NUM_MSHRS-1:0] snoop_result,
+    input logic lb_write_valid,
+    output logic fill_write,
+    output logic [LB_ADDR_W-1:0] fill_write_addr,
+
+    // Write-back buffer
+    output line_addr_t wb_query_line,
+    input logic wb_query_hit,
+    input wb_idx_t wb_query_idx,
+    input logic [WB_ENTRIES-1:0] wb_freed,
+    input logic b_notify,
+    input mshr_idx_t b_notify_mshr,
+    output logic [WB_ENTRIES-1:0] seal,
+    output logic [WB_ENTRIES-1:0] seal_dirty,
+
+    // Memory reads
+    output logic ar_valid,
+    input logic ar_ready,
+    output mshr_idx_t ar_id,
+    output line_addr_t ar_line,
+    input logic r_valid,
+    output logic r_ready,
+    input mshr_idx_t r_id,
+    input logic [1:0] r_resp,
+    input logic r_last,
+
+    // Wake-ups
+    output logic  wake_valid,
+    output wake_t wake,
+
+    output logic fill_error_event
+);
+
+  // Entry state
+  mshr_state_e state[NUM_MSHRS];
+  op_e op[NUM_MSHRS];
+  core_idx_t port[NUM_MSHRS];
+  slot_idx_t slot[NUM_MSHRS];
+  line_addr_t line[NUM_MSHRS];
+  way_idx_t way[NUM_MSHRS];
+  logic way_valid[NUM_MSHRS];
+  logic miss[NUM_MSHRS];
+  logic victim[NUM_MSHRS];
+  tag_t victim_tag[NUM_MSHRS];
+  logic victim_wb[NUM_MSHRS];
+  wb_idx_t victim_wb_idx[NUM_MSHRS];
+  logic victim_dirty[NUM_MSHRS];
+  logic victim_sealed[NUM_MSHRS];
+  logic ar_needed[NUM_MSHRS];
+  logic ar_hold[NUM_MSHRS];
+  wb_idx_t ar_hold_idx[NUM_MSHRS];
+  beat_idx_t fill_beats[NUM_MSHRS];
+  logic fill_last[NUM_MSHRS];
+  logic fill_error[NUM_MSHRS];
+  logic prep[NUM_MSHRS];
+  logic drain[NUM_MSHRS];
+  logic merge[NUM_MSHRS];
+  logic clean_wait[NUM_MSHRS];
+  logic clean_written[NUM_MSHRS];
+  logic rewritten[NUM_MSHRS];
+  line_strb_t written[NUM_MSHRS];
+  logic blended[NUM_MSHRS];
+  logic pass_busy[NUM_MSHRS];
+  core_mask_t line_waiters[NUM_MSHRS];
+  core_mask_t merged_ports[NUM_MSHRS];
+  core_mask_t reserved_ports[NUM_MSHRS];
+  core_mask_t error_ports[NUM_MSHRS];
+  core_mask_t way_waiters[NUM_MSHRS];
+
+  // Lookup
+  always_comb begin
+    query_cam = '0;
+    for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
+      if (state[m] != M_FREE && line[m] == query_line) begin
+        query_cam.line_hit = 1'b1;
+        query_cam.line_idx = mshr_idx_t'(m);
+        query_cam.line_reserved = state[m] == M_RESERVED;
+        query_cam.line_mergeable = state[m] == M_ACTIVE && miss[m] && !fill_error[m]
+            && (op[m] inside {OP_READ_SHARED, OP_READ_NOSNOOP});
+        query_cam.reserved_ports = reserved_ports[m];
+        query_cam.error_ports = error_ports[m];
+      end
+      if (state[m] == M_ACTIVE && victim[m] && victim_tag[m] == line_tag(
+              query_line
+          ) && line_set(
+              line[m]
+          ) == line_set(
+              query_line
+          )) begin
+        query_cam.victim_hit = 1'b1;
+        query_cam.victim_idx = mshr_idx_t'(m);
+        query_cam.victim_wb  = victim_wb_idx[m];
+      end
+      if (state[m] != M_FREE && way_valid[m] && line_set(line[m]) == line_set(query_line)) begin
+        query_cam.set_ways[way[m]] = 1'b1;
+        if (!query_cam.set_any) begin
+          query_cam.set_any = 1'b1;
+          query_cam.set_idx = mshr_idx_t'(m);
+        end
+      end
+    end
+  end
+
+  // Free entries
+  always_comb begin
+    free_count = '0;
+    free_idx   = '0;
+    for (int m = int'(NUM_MSHRS) - 1; m >= 0; m--) begin
+      if (state[m] == M_FREE) begin
+        free_idx = mshr_idx_t'(m);
+      end
+    end
+    for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
+      free_count += MSHR_COUNT_W'(state[m] == M_FREE);
+    end
+  end
+
+  always_comb begin
+    // The MSHR that P2 updates now may be freed by it, so it is never the one named
+    busy_idx = '0;
+    for (int m = int'(NUM_MSHRS) - 1; m >= 0; m--) begin
+      if (state[m] != M_FREE && !(cmd.cmd != MCMD_NONE && cmd.idx == mshr_idx_t'(m))) begin
+        busy_idx = mshr_idx_t'(m);
+      end
+    end
+    for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
+      fill_pending[m] = state[m] == M_ACTIVE && miss[m];
+    end
+  end
+
+  // Readiness
+  logic [NUM_MSHRS-1:0] ready;
+  logic [NUM_MSHRS-1:0] buffered;
+  logic [NUM_MSHRS-1:0] needs_stage;
+  logic [NUM_MSHRS-1:0] set_blocked;
+  logic [NUM_MSHRS-1:0] merge_pending;
+
+  always_comb begin
+    for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
+      logic fill_done;
+      merge_pending[m] = stage_merging && stage_mshr == mshr_idx_t'(m) && !stage_merge.standalone;
+      fill_done = !miss[m] || fill_last[m];
+      ready[m] = state[m] == M_ACTIVE && !merge[m] && !pass_busy[m] && snoop_done[m]
+          && !merge_pending[m] && fill_done && !(clean_wait[m] && !clean_written[m])
+          && !(drain[m] && ar_hold[m]);
+      buffered[m] = miss[m] ? !fill_error[m] : snoop_result[m].line_data;
+      needs_stage[m] = buffered[m] && !clean_written[m] && !clean_wait[m]
+          && op[m] != OP_MAKE_INVALID;
+      set_blocked[m] = (p1_valid && p1_set == line_set(line[m])) ||
+          (p2_valid && p2_set == line_set(line[m]));
+    end
+  end
+
+  // Internal pass candidate
+  logic [NUM_MSHRS-1:0] plain_ready;
+  mshr_idx_t plain_idx;
+  logic plain_any;
+  mshr_idx_t pass_pointer;
+
+  assign plain_ready = ready & ~needs_stage & ~set_blocked;
+
+  always_comb begin
+    plain_any = 1'b0;
+    plain_idx = '0;
+    for (int unsigned k = 0; k < NUM_MSHRS; k++) begin
+      mshr_idx_t m;
+      m = pass_pointer + mshr_idx_t'(k);
+      if (plain_ready[m] && !plain_any) begin
+        plain_any = 1'b1;
+        plain_idx = m;
+      end
+    end
+  end
+
+  logic merge_offer;
+  logic loaded_offer;
+  logic blend_offer;
+
+  // Snoop data staged for an MSHR that writes have merged into is first blended with
+  // the written bytes from the array, because the writes are newer than the snoop data
+  assign merge_offer = stage_merged && !stage_busy && !set_blocked[stage_mshr];
+  assign loaded_offer = stage_loaded && !pass_busy[stage_mshr] && !set_blocked[stage_mshr];
+  assign blend_offer = loaded_offer && !miss[stage_mshr] && written[stage_mshr] != '0
+      && !blended[stage_mshr];
+
+  always_comb begin
+    mshr_idx_t m;
+    pass_req = '0;
+    pass_info = '0;
+    m = plain_idx;
+    if (merge_offer) begin
+      m = stage_mshr;
+      pass_req.valid = 1'b1;
+      pass_req.pass = PASS_MERGE;
+      pass_req.writes_data = 1'b1;
+    end else if (blend_offer) begin
+      m = stage_mshr;
+      pass_req.valid = 1'b1;
+      pass_req.pass = PASS_BLEND;
+    end else if (loaded_offer) begin
+      m = stage_mshr;
+      pass_req.valid = 1'b1;
+      pass_req.pass = PASS_COMPLETE;
+      pass_req.writes_data = 1'b1;
+      pass_req.may_alloc_wb = op_is_clean(op[m]);
+    end else if (plain_any) begin
+      pass_req.valid = 1'b1;
+      pass_req.pass = PASS_COMPLETE;
+      pass_req.may_alloc_wb = op_is_clean(op[m]) && !clean_written[m];
+    end
+    pass_req.mshr = m;
+    pass_req.line = line[m];
+
+    pass_req.op = op[m];
+    pass_req.port = port[m];
+    pass_req.slot = slot[m];
+    pass_info.way = way[m];
+    pass_info.miss = miss[m];
+    pass_info.fill_error = fill_error[m];
+    pass_info.prep = prep[m];
+    pass_info.drain = drain[m];
+    pass_info.clean_written = clean_written[m];
+    pass_info.rewritten = rewritten[m];
+    pass_info.buffered = loaded_offer && !merge_offer;
+    pass_req.written = written[m];
+    pass_info.snooped = snoop_result[m].snooped;
+    pass_info.kept = snoop_result[m].kept;
+    pass_info.passed_dirty = snoop_result[m].passed_dirty;
+    if (merge_offer) begin
+      pass_req.op = stage_merge.op;
+      pass_req.port = stage_merge.port;
+      pass_req.slot = stage_merge.slot;
+      pass_info.merge_error = stage_error;
+    end
+  end
+
+  // Staging loader
+  logic [NUM_MSHRS-1:0] load_ready;
+  logic load_any;
+  mshr_idx_t load_idx;
+
+  assign load_ready = ready & needs_stage;
+
+  always_comb begin
+    load_any = 1'b0;
+    load_idx = '0;
+    for (int unsigned k = 0; k < NUM_MSHRS; k++) begin
+      mshr_idx_t m;
+      m = pass_pointer + mshr_idx_t'(k);
+      if (load_ready[m] && !load_any) begin
+        load_any = 1'b1;
+        load_idx = m;
+      end
+    end
+  end
+
+  assign load_request = load_any;
+  assign load_mshr = load_idx;
+
+  // Retirement and wake-up. The ingress replays every request of a woken port that was
+  // NACKed on this MSHR, whatever the reason for the wake, so a woken port also stops
+  // being a line waiter here. A stale bit would later reserve the line for a port with
+  // nothing left to bring back, and the MSHR would never retire again.
+  core_idx_t wake_pointer;
+
+  function automatic core_mask_t pick_waiter(core_mask_t waiters, core_idx_t start);
+    core_mask_t picked;
+    picked = '0;
+    for (int unsigned k = 0; k < NUM_CORES; k++) begin
+      core_idx_t c;
+      c = start + core_idx_t'(k);
+      if (waiters[c] && picked == '0) begin
+        picked[c] = 1'b1;
+      end
+    end
+    return picked;
+  endfunction
+
+  mshr_idx_t  ci;
+  core_mask_t cmd_port;
+  core_mask_t picked;
+  core_mask_t retire_pick;
+  core_mask_t retire_reserve;
+  core_mask_t retire_wake;
+  core_mask_t release_left;
+
+  assign ci = cmd.idx;
+  assign cmd_port = core_mask_t'(1) << cmd.port;
+  assign picked = pick_waiter(line_waiters[ci], wake_pointer);
+  // Merged readers, or the write an MSHR prepared a line for, go first and alone
+  assign retire_pick = (merged_ports[ci] != '0) ? '0 : picked;
+  assign retire_reserve = reserved_ports[ci] | merged_ports[ci] | retire_pick;
+  assign retire_wake = merged_ports[ci] | retire_pick | way_waiters[ci];
+  assign release_left = reserved_ports[ci] & ~cmd_port;
+
+  logic retire_now;
+
+  assign retire_now = cmd.cmd == MCMD_RETIRE
+      || (cmd.cmd == MCMD_MERGE_DONE && stage_merge.standalone);
+
+  // Memory read issue
+  logic [NUM_MSHRS-1:0] ar_want;
+  logic ar_any;
+  mshr_idx_t ar_pick;
+  mshr_idx_t ar_pointer;
+  logic ar_load;
+
+  always_comb begin
+    ar_any  = 1'b0;
+    ar_pick = '0;
+    for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
+      ar_want[m] = state[m] == M_ACTIVE && ar_needed[m] && !ar_hold[m];
+    end
+    for (int unsigned k = 0; k < NUM_MSHRS; k++) begin
+      mshr_idx_t m;
+      m = ar_pointer + mshr_idx_t'(k);
+      if (ar_want[m] && !ar_any) begin
+        ar_any  = 1'b1;
+        ar_pick = m;
+      end
+    end
+  end
+
+  assign ar_load = ar_any && (!ar_valid || ar_ready);
+
+  // Fill beats into the line buffer; snoop data goes first
+  logic r_take;
+
+  logic running;
+
+  assign r_ready = running && !lb_write_valid;
+  assign r_take = r_valid && r_ready;
+  assign fill_write = r_take;
+  assign fill_write_addr = {r_id, fill_beats[r_id]};
+  assign wb_query_line = cmd.alloc.line;
+
+  // Victim write-back seal, once the back-invalidations are in
+  always_comb begin
+    seal = '0;
+    seal_dirty = '0;
+    for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
+      if (state[m] == M_ACTIVE && victim[m] && victim_wb[m] && !victim_sealed[m]
+          && snoop_done[m]) begin
+        seal[victim_wb_idx[m]] = 1'b1;
+        seal_dirty[victim_wb_idx[m]] = victim_dirty[m] || (snoop_result[m].passed_dirty != '0);
+      end
+    end
+  end
+
+  // Entry updates
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
+        state[m] <= M_FREE;
+        way_valid[m] <= 1'b0;
+        miss[m] <= 1'b0;
+        victim[m] <= 1'b0;
+        victim_wb[m] <= 1'b0;
+        victim_dirty[m] <= 1'b0;
+        victim_sealed[m] <= 1'b0;
+        ar_needed[m] <= 1'b0;
+        ar_hold[m] <= 1'b0;
+        fill_beats[m] <= '0;
+        fill_last[m] <= 1'b0;
+        fill_error[m] <= 1'b0;
+        prep[m] <= 1'b0;
+        drain[m] <= 1'b0;
+        merge[m] <= 1'b0;
+        clean_wait[m] <= 1'b0;
+        clean_written[m] <= 1'b0;
+        rewritten[m] <= 1'b0;
+        written[m] <= '0;
+        blended[m] <= 1'b0;
+        pass_busy[m] <= 1'b0;
+        line_waiters[m] <= '0;
+        merged_ports[m] <= '0;
+        reserved_ports[m] <= '0;
+        error_ports[m] <= '0;
+        way_waiters[m] <= '0;
+      end
+      running <= 1'b0;
+      wake_valid <= 1'b0;
+      wake <= '0;
+      wake_pointer <= '0;
+      pass_pointer <= '0;
+      ar_pointer <= '0;
+      ar_valid <= 1'b0;
+    end else begin
+      running <= 1'b1;
+      wake_valid <= 1'b0;
+
+      // Pass grants; a blend pass ends when its line reaches the staging register
+      if (stage_write && stage_loaded) begin
+        blended[stage_mshr]   <= 1'b1;
+        pass_busy[stage_mshr] <= 1'b0;
+      end
+      if (grant_pass && pass_req.pass inside {PASS_COMPLETE, PASS_BLEND}) begin
+        pass_busy[pass_req.mshr] <= 1'b1;
+        pass_pointer <= pass_req.mshr + mshr_idx_t'(1);
+      end
+
+      // Memory reads
+      if (ar_load) begin
+        ar_valid <= 1'b1;
+        ar_needed[ar_pick] <= 1'b0;
+        ar_pointer <= ar_pick + mshr_idx_t'(1);
+      end else if (ar_ready) begin
+        ar_valid <= 1'b0;
+      end
+
+      if (r_take) begin
+        fill_beats[r_id] <= fill_beats[r_id] + 1'b1;
+        if (r_last) begin
+          fill_last[r_id] <= 1'b1;
+        end
+        if (r_resp inside {RESP_SLVERR, RESP_DECERR}) begin
+          fill_error[r_id] <= 1'b1;
+        end
+      end
+
+      // Write-back events
+      for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
+        if (ar_hold[m] && wb_freed[ar_hold_idx[m]]) begin
+          ar_hold[m] <= 1'b0;
+        end
+        if (state[m] == M_ACTIVE && victim[m] && victim_wb[m] && snoop_done[m]) begin
+          victim_sealed[m] <= 1'b1;
+        end
+      end
+      // Snoop data answered after a merged write is newer than that write
+      for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
+        if (snoop_cr_data[m]) begin
+          written[m] <= '0;
+          blended[m] <= 1'b0;
+        end
+      end
+      if (b_notify && clean_wait[b_notify_mshr]) begin
+        clean_written[b_notify_mshr] <= 1'b1;
+        clean_wait[b_notify_mshr] <= 1'b0;
+      end
+
+      // Commands from P2
+      unique case (cmd.cmd)
+        MCMD_ALLOC: begin
+          state[ci] <= M_ACTIVE;
+          op[ci] <= cmd.alloc.op;
+          port[ci] <= cmd.alloc.port;
+          slot[ci] <= cmd.alloc.slot;
+          line[ci] <= cmd.alloc.line;
+          way[ci] <= cmd.alloc.way;
+          way_valid[ci] <= !cmd.alloc.drain;
+          miss[ci] <= cmd.alloc.miss;
+          victim[ci] <= cmd.alloc.victim;
+          victim_tag[ci] <= cmd.alloc.victim_tag;
+          victim_wb[ci] <= cmd.alloc.victim_wb;
+          victim_wb_idx[ci] <= wb_free_idx;
+          victim_dirty[ci] <= cmd.alloc.victim_dirty;
+          victim_sealed[ci] <= 1'b0;
+          ar_needed[ci] <= cmd.alloc.miss;
+          ar_hold[ci] <= (cmd.alloc.miss || cmd.alloc.drain) && wb_query_hit;
+          ar_hold_idx[ci] <= wb_query_idx;
+          fill_beats[ci] <= '0;
+          fill_last[ci] <= 1'b0;
+          fill_error[ci] <= 1'b0;
+          prep[ci] <= cmd.alloc.prep;
+          drain[ci] <= cmd.alloc.drain;
+          merge[ci] <= cmd.alloc.merge;
+          clean_wait[ci] <= cmd.alloc.clean_wb;
+          clean_written[ci] <= 1'b0;
+          rewritten[ci] <= 1'b0;
+          written[ci] <= '0;
+          blended[ci] <= 1'b0;
+          pass_busy[ci] <= 1'b0;
+          merged_ports[ci] <= cmd.alloc.prep ? cmd_port : '0;
+          error_ports[ci] <= '0;
+          if (cmd.alloc.takeover) begin
+            reserved_ports[ci] <= reserved_ports[ci] & ~cmd_port;
+          end else begin
+            line_waiters[ci] <= '0;
+            reserved_ports[ci] <= '0;
+            way_waiters[ci] <= '0;
+          end
+        end
+        MCMD_WAIT_LINE: begin
+          line_waiters[ci] <= line_waiters[ci] | cmd_port;
+          if (state[ci] == M_ACTIVE) begin
+            reserved_ports[ci] <= reserved_ports[ci] & ~cmd_port;
+          end
+        end
+        MCMD_WAIT_MERGED: begin
+          merged_ports[ci]   <= merged_ports[ci] | cmd_port;
+          reserved_ports[ci] <= reserved_ports[ci] & ~cmd_port;
+        end
+        MCMD_WAIT_WAY: begin
+          way_waiters[ci] <= way_waiters[ci] | cmd_port;
+        end
+        MCMD_REPEAT: begin
+          // A tag-error repeat is woken on MSHR 0 from P3
+          line_waiters[ci] <= line_waiters[ci] & ~cmd_port;
+        end
+        MCMD_RELEASE: begin
+          reserved_ports[ci] <= release_left;
+          error_ports[ci] <= error_ports[ci] & ~cmd_port;
+          if (state[ci] == M_RESERVED && release_left == '0) begin
+            // Hand the line to the next waiter, or free it
+            wake_valid <= (picked | way_waiters[ci]) != '0;
+            wake.ports <= picked | way_waiters[ci];
+            wake.mshr <= ci;
+            way_waiters[ci] <= '0;
+            line_waiters[ci] <= line_waiters[ci] & ~(picked | way_waiters[ci]);
+            if (picked != '0) begin
+              reserved_ports[ci] <= picked;
+              wake_pointer <= wake_pointer + core_idx_t'(1);
+            end else begin
+              state[ci] <= M_FREE;
+              way_valid[ci] <= 1'b0;
+            end
+          end
+        end
+        MCMD_WROTE: begin
+          if (cmd.victim_write) begin
+            victim_dirty[ci] <= 1'b1;
+          end else begin
+            written[ci]   <= (snoop_cr_data[ci] ? '0 : written[ci]) | cmd_strb;
+            blended[ci]   <= 1'b0;
+            rewritten[ci] <= rewritten[ci] || clean_wait[ci] || clean_written[ci];
+          end
+        end
+        MCMD_MERGE_START: begin
+          rewritten[ci] <= rewritten[ci] || clean_wait[ci] || clean_written[ci];
+          written[ci]   <= (snoop_cr_data[ci] ? '0 : written[ci]) | cmd_strb;
+          blended[ci]   <= 1'b0;
+        end
+        MCMD_CLEAN_WB: begin
+          clean_wait[ci] <= 1'b1;
+          pass_busy[ci]  <= 1'b0;
+        end
+        MCMD_CANCEL: begin
+          if (!cmd.merge_pass) begin
+            pass_busy[ci] <= 1'b0;
+          end
+        end
+        default: begin
+        end
+      endcase
+
+      if (retire_now) begin
+        pass_busy[ci] <= 1'b0;
+        merge[ci] <= 1'b0;
+        wake_valid <= retire_wake != '0;
+        wake.ports <= retire_wake;
+        wake.mshr <= ci;
+        way_waiters[ci] <= '0;
+        merged_ports[ci] <= '0;
+        line_waiters[ci] <= line_waiters[ci] & ~retire_wake;
+        if (retire_pick != '0) begin
+          wake_pointer <= wake_pointer + core_idx_t'(1);
+        end
+        if (retire_reserve != '0) begin
+          state[ci] <= M_RESERVED;
+          reserved_ports[ci] <= retire_reserve;
+          error_ports[ci] <= cmd.error ? merged_ports[ci] : '0;
+          way_valid[ci] <= !cmd.error && !drain[ci]
+              && !(op[ci] inside {OP_CLEAN_INVALID, OP_MAKE_INVALID});
+        end else begin
+          state[ci] <= M_FREE;
+          way_valid[ci] <= 1'b0;
+        end
+        miss[ci] <= 1'b0;
+        victim[ci] <= 1'b0;
+        ar_hold[ci] <= 1'b0;
+      end
+    end
+  end
+
+  // Memory read request payload
+  always_ff @(posedge clk) begin
+    if (ar_load) begin
+      ar_id   <= ar_pick;
+      ar_line <= line[ar_pick];
+    end
+  end
+
+  assign fill_error_event = r_take && (r_resp inside {RESP_SLVERR, RESP_DECERR});
+
+endmodule
