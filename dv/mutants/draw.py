@@ -436,8 +436,8 @@ def git(*arguments):
 def relocate(header, rows):
     """Carry every row's line number from the commit in the header to HEAD.
 
-    A row whose line left its file with an unchanged block of code around it, when a
-    unit is split, follows the block into the one file of the same folder that holds it.
+    A row whose line left its file, when a unit is split, follows it into the one file of
+    the same folder that holds its unchanged block of code, or else its unique text.
     Rows whose line was edited or deleted since go to removed.tsv."""
     head = (git("rev-parse", "--short", "HEAD") or "").strip()
     base = next((match.group(1) for match in map(LINES_AT.match, header) if match), None)
@@ -470,6 +470,13 @@ def relocate(header, rows):
             found = [(path, follow(before, path, number, row["old"], 5))
                      for path in changed if path != row["file"] and path.endswith(".sv")]
             found = [(path, line) for path, line in found if line]
+            # Failing that, a line whose text occurs once in those files is taken as moved
+            if not found:
+                found = [(path, number + 1) for path in changed
+                         if path != row["file"] and path.endswith(".sv")
+                         for number, text in enumerate(
+                             (git("show", f"HEAD:{path}") or "").splitlines())
+                         if text.strip() == row["old"]]
             if len(found) == 1:
                 print(f"{row['id']} follows its line to {found[0][0]}")
                 row["file"], line = found[0]
