@@ -27,8 +27,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/fl2_apb_if.sv" -match "*pprot*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/fl2_apb_if.sv" -match "*paddr*"
 
 // The way walker, the scrubber and the error log are not built yet, so the status they
-// return and the work port of the resolve stage have no reader
+// return and the work fields of the P1 decision have no reader
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/fl2_cfg_if.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/fl2_cfg_bus_if.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bank/fl2_bank.sv" -match "*_grant'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bank/fl2_bank_resolve.sv" -match "*'p1_op'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bank/fl2_bank_decide.sv" -match "*'p1_op'*"
