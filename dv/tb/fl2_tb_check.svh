@@ -335,14 +335,84 @@
     end
   endfunction
 
-  // Between edges the arrays are settled: lines that changed, plus a sweep of every held
-  // line every sweep_interval cycles
+  // Tag rows as last written. Every write is compared with the row it replaced, and the
+  // lines of the entries it changed are checked at once, so inclusion is checked in every
+  // cycle in which either side changes.
+  fl2_sram_backdoor_pkg::bd_row_t tag_image[NUM_BANKS][SETS_PER_BANK];
+  bit tag_image_valid[NUM_BANKS][SETS_PER_BANK];
+  int unsigned tag_bank_of[string];
+  bit tag_watch_set = 1'b0;
+  longint unsigned tag_rows_checked = 0;
+
+  // Without FL2_SRAM_BACKDOOR the wrappers do not describe themselves, so the tag and data
+  // arrays are described from the specification's row formats. Both are macros.
+  function automatic void watch_tag_rows();
+`ifndef FL2_SRAM_BACKDOOR
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      fl2_sram_backdoor_pkg::bd_describe(tag_ram_path(b), SETS_PER_BANK, NUM_WAYS * TAG_CODE_W);
+      fl2_sram_backdoor_pkg::bd_describe(data_ram_path(b), SETS_PER_BANK * NUM_WAYS,
+                                         LINE_W + WORDS_PER_LINE * WORD_CHECK_W);
+    end
+`endif
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      tag_bank_of[tag_ram_path(b)] = b;
+      fl2_sram_backdoor_pkg::bd_watch(tag_ram_path(b));
+    end
+    tag_watch_set = 1'b1;
+  endfunction
+
+  function automatic line_addr_t entry_line(int unsigned bank, int unsigned set,
+                                            tag_entry_t entry);
+    return addr_line(make_addr(bank, set, int'(entry.tag)));
+  endfunction
+
+  function automatic void collect_tag_writes(ref bit lines[line_addr_t]);
+    fl2_sram_backdoor_pkg::bd_written_t written;
+    fl2_sram_backdoor_pkg::bd_row_t row;
+    logic [TAG_CODE_W-1:0] old_code;
+    logic [TAG_CODE_W-1:0] new_code;
+    tag_entry_t entry;
+    bit seen[int unsigned];
+    int unsigned bank;
+    int unsigned set;
+
+    while (fl2_sram_backdoor_pkg::bd_written.size() > 0) begin
+      written = fl2_sram_backdoor_pkg::bd_written.pop_front();
+      if (!tag_bank_of.exists(written.path)) continue;
+      bank = tag_bank_of[written.path];
+      set = written.row;
+      if (seen.exists(bank * SETS_PER_BANK + set)) continue;
+      seen[bank*SETS_PER_BANK+set] = 1'b1;
+      row = fl2_sram_backdoor_pkg::bd_read_row(written.path, set);
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        old_code = tag_image[bank][set][w*TAG_CODE_W+:TAG_CODE_W];
+        new_code = row[w*TAG_CODE_W+:TAG_CODE_W];
+        if (tag_image_valid[bank][set] && old_code == new_code) continue;
+        if (tag_image_valid[bank][set] && decode_tag_code(old_code, entry) && entry.valid) begin
+          lines[entry_line(bank, set, entry)] = 1'b1;
+        end
+        if (decode_tag_code(new_code, entry) && entry.valid) begin
+          lines[entry_line(bank, set, entry)] = 1'b1;
+        end
+      end
+      tag_image[bank][set] = row;
+      tag_image_valid[bank][set] = 1'b1;
+      tag_rows_checked++;
+    end
+  endfunction
+
+  // Between edges the arrays are settled. An optional sweep of every held line every
+  // sweep_interval cycles stays available for debugging.
   always @(negedge clk) begin
     line_addr_t line;
+    bit written_lines[line_addr_t];
+    if (!tag_watch_set) watch_tag_rows();
+    collect_tag_writes(written_lines);
     if (rst_n && !in_reset && inclusion_check && !test_finished) begin
       foreach (inclusion_pending[line]) check_inclusion(line);
+      foreach (written_lines[line]) if (!inclusion_pending.exists(line)) check_inclusion(line);
       inclusion_pending.delete();
-      if (tb_cycle % sweep_interval == 0) begin
+      if (sweep_interval > 0 && tb_cycle % sweep_interval == 0) begin
         for (int c = 0; c < NUM_CORES; c++) begin
           foreach (l1[c].state[line]) begin
             if (l1[c].state[line] != L1_I) check_inclusion(line);

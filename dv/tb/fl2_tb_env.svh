@@ -16,7 +16,7 @@
   longint unsigned age_limit = 12000;
   bit end_flush = 1'b1;
   bit inclusion_check = 1'b1;
-  int unsigned sweep_interval = 32;
+  int unsigned sweep_interval = 0;
   string case_dir = "tests/cases";
 
   // Reset and watchdog state

@@ -67,7 +67,7 @@
     errors_before = tb_errors;
     entry.holders[0] = 1'b0;
     if (setup_ok) write_tag_entry(held, way, entry);
-    wait_cycles(2 * sweep_interval + 2);
+    wait_cycles(2);
     inclusion_seen = tb_errors > errors_before;
 
     // An L2 copy that changed without any write

@@ -25,6 +25,11 @@ package fl2_sram_backdoor_pkg;
     bd_row_t value;
   } bd_poke_t;
 
+  typedef struct {
+    string path;
+    int unsigned row;
+  } bd_written_t;
+
   /* verilator lint_off DECLFILENAME */
   class bd_wrapper;
     string path;
@@ -34,6 +39,7 @@ package fl2_sram_backdoor_pkg;
     bit has_flops;
     int unsigned flop_id;
     int unsigned column_ids[int unsigned];
+    bit watched;
 
     function new(string scope);
       path = scope;
@@ -45,12 +51,17 @@ package fl2_sram_backdoor_pkg;
 
   bd_storage_t macros[$];
   bd_word_t macro_words[$];
+  bd_wrapper macro_owners[$];
   bd_storage_t flops[$];
   bd_row_t flop_rows[$];
 
   // Flop arrays watch this count and take their pokes from the queue
   int unsigned bd_poke_count;
   bd_poke_t pokes[$];
+
+  // Rows written to watched wrappers, by the design through a macro port or by the
+  // testbench. A row spread over several macros is listed once per macro.
+  bd_written_t bd_written[$];
 
   // Path helpers
   function automatic int find_text(string text, string pattern);
@@ -109,6 +120,7 @@ package fl2_sram_backdoor_pkg;
 
     id = macros.size();
     macros.push_back('{depth: depth, width: width, base: macro_words.size()});
+    macro_owners.push_back(entry);
     for (int unsigned row = 0; row < depth; row++) begin
       macro_words.push_back(random_word() & bd_word_t'(width_mask(width)));
     end
@@ -127,6 +139,13 @@ package fl2_sram_backdoor_pkg;
     index = macros[id].base + row;
     column_mask = mask & bd_word_t'(width_mask(macros[id].width));
     macro_words[index] = (macro_words[index] & ~column_mask) | (value & column_mask);
+  endfunction
+
+  // Writes from a macro's own ports, which the testbench may watch
+  function automatic void bd_macro_port_write(int unsigned id, int unsigned row, bd_word_t value,
+                                              bd_word_t mask);
+    bd_macro_write(id, row, value, mask);
+    if (macro_owners[id].watched) bd_written.push_back('{path: macro_owners[id].path, row: row});
   endfunction
 
   // Flop arrays in the wrappers
@@ -162,6 +181,29 @@ package fl2_sram_backdoor_pkg;
     row   = 0;
     value = '0;
     return 1'b0;
+  endfunction
+
+  // Geometry of a macro wrapper compiled without FL2_SRAM_BACKDOOR, which does not describe
+  // itself. Flop arrays have no mirror then and stay out of reach.
+  function automatic void bd_describe(string wrapper_path, int unsigned depth, int unsigned width);
+    bd_wrapper entry;
+    if (!wrappers.exists(wrapper_path)) begin
+      $fatal(1, "back door: no RAM wrapper registered at %s", wrapper_path);
+    end
+    entry = wrappers[wrapper_path];
+    if (entry.described) return;
+    if (entry.column_ids.size() == 0) $fatal(1, "back door: %s has no macros", wrapper_path);
+    if (width > BD_ROW_W) $fatal(1, "%s: %0d bits do not fit the back door", wrapper_path, width);
+    entry.described = 1'b1;
+    entry.depth = depth;
+    entry.width = width;
+  endfunction
+
+  function automatic void bd_watch(string wrapper_path);
+    if (!wrappers.exists(wrapper_path)) begin
+      $fatal(1, "back door: no RAM wrapper registered at %s", wrapper_path);
+    end
+    wrappers[wrapper_path].watched = 1'b1;
   endfunction
 
   // Lookup with the checks every access needs
@@ -245,6 +287,7 @@ package fl2_sram_backdoor_pkg;
     end
 
     // Padding bits of the last column keep their contents
+    if (entry.watched) bd_written.push_back('{path: wrapper_path, row: row});
     foreach (entry.column_ids[column]) begin
       column_width = macros[entry.column_ids[column]].width;
       bd_macro_write(entry.column_ids[column], row, bd_word_t'(value >> (column * column_width)),

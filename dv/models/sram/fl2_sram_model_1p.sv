@@ -27,7 +27,7 @@ module fl2_sram_model_1p #(
 
   always @(posedge clk) begin
     if (men && wen) begin
-      bd_macro_write(id, addr, bd_word_t'(din), bd_word_t'(bm));
+      bd_macro_port_write(id, addr, bd_word_t'(din), bd_word_t'(bm));
       if (ren) dout <= WIDTH'(bd_macro_read(id, addr));
     end else if (men && ren) begin
       dout <= WIDTH'(bd_macro_read(id, addr));

@@ -54,14 +54,14 @@ module fl2_sram_model_2p #(
     if (a_write && a_addr == b_addr) b_read_data = WIDTH'(random_word());
 
     if (a_write) begin
-      bd_macro_write(id, a_addr, bd_word_t'(a_din), bd_word_t'(a_bm));
+      bd_macro_port_write(id, a_addr, bd_word_t'(a_din), bd_word_t'(a_bm));
       if (a_ren) a_dout <= (a_read_data & ~a_bm) | (a_din & a_bm);
     end else if (a_men && a_ren) begin
       a_dout <= a_read_data;
     end
 
     if (b_write) begin
-      bd_macro_write(id, b_addr, bd_word_t'(b_din), bd_word_t'(b_bm));
+      bd_macro_port_write(id, b_addr, bd_word_t'(b_din), bd_word_t'(b_bm));
       if (b_ren) b_dout <= (b_read_data & ~b_bm) | (b_din & b_bm);
     end else if (b_men && b_ren) begin
       b_dout <= b_read_data;
