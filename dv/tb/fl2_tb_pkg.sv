@@ -686,6 +686,9 @@ package fl2_tb_pkg;
     bit write_pending;
     txn_kind_e write_kind;
     l1_state_e write_pre_state;
+    int record_index = -1;
+    bit own_valid;
+    txn_kind_e own_kind;
   endclass
 
   typedef struct {
@@ -693,6 +696,17 @@ package fl2_tb_pkg;
     longint unsigned due;
     bit holds;
   } ack_t;
+
+  // A snoop as answered, with the core's own transaction of the line that was outstanding
+  // at some time from its AC to its CR. A write-back counts once it is on AW.
+  typedef struct {
+    line_addr_t line;
+    logic [3:0] kind;
+    logic [4:0] resp;
+    bit own_valid;
+    txn_kind_e own_kind;
+    longint unsigned cycle;
+  } snoop_record_t;
 
   // ACE L1 data cache of one core. It keeps the five ACE states and the data of every
   // line, turns requests into transactions, answers snoops after a random delay and drives
@@ -722,6 +736,7 @@ package fl2_tb_pkg;
     int unsigned wrap_pct = 0;
     int unsigned snoop_keep_pct = 50;
     int unsigned snoop_data_pct = 30;
+    int unsigned snoop_unique_pct = 50;
     int unsigned silent_evict_pct = 0;
     int unsigned max_outstanding = 12;
     bit allow_errors = 1'b0;
@@ -764,6 +779,10 @@ package fl2_tb_pkg;
     // CleanShared and CleanInvalid requests, for the memory check
     line_addr_t changed[$];
     fl2_tb_txn cleaned[$];
+
+    // Answered snoops, kept only while record_snoops is set
+    bit record_snoops = 1'b0;
+    snoop_record_t answered[$];
 
     // Statistics
     longint unsigned transactions = 0;
@@ -1213,6 +1232,12 @@ package fl2_tb_pkg;
 
     // Snoops
     function void cr_sent();
+      note_own(snoops[0]);
+      if (snoops[0].record_index >= 0 && snoops[0].record_index < answered.size() &&
+          snoops[0].own_valid) begin
+        answered[snoops[0].record_index].own_valid = 1'b1;
+        answered[snoops[0].record_index].own_kind = snoops[0].own_kind;
+      end
       void'(snoops.pop_front());
       snoops_processed--;
       progress();
@@ -1223,6 +1248,27 @@ package fl2_tb_pkg;
       if (cd_beat == BEATS_PER_LINE) begin
         void'(cd_lines.pop_front());
         cd_beat = 0;
+      end
+    endfunction
+
+    // The core's own transaction of a snoop's line, taken when it is seen outstanding
+    function void note_own(fl2_tb_snoop snoop);
+      fl2_tb_txn txn;
+      if (snoop.own_valid || !busy.exists(snoop.line)) return;
+      txn = busy[snoop.line];
+      if (txn.done || !txn.presented) return;
+      snoop.own_valid = 1'b1;
+      snoop.own_kind = txn.kind;
+    endfunction
+
+    // A write shown on AW while a snoop of its line waits for its CR counts even if its B
+    // comes before the CR
+    function void write_presented(fl2_tb_txn txn);
+      foreach (snoops[i]) begin
+        if (snoops[i].line == txn.line && !snoops[i].own_valid) begin
+          snoops[i].own_valid = 1'b1;
+          snoops[i].own_kind = txn.kind;
+        end
       end
     endfunction
 
@@ -1270,6 +1316,7 @@ package fl2_tb_pkg;
       if (chance(early_decide_pct)) begin
         snoop.decide_due = tb_cycle + random_range(0, int'(snoop.cr_due - tb_cycle));
       end
+      note_own(snoop);
       snoops.push_back(snoop);
       snoops_answered++;
     endfunction
@@ -1337,9 +1384,27 @@ package fl2_tb_pkg;
       bit shared;
       int unsigned choice;
       string detail;
+      snoop_record_t record;
 
       line = snoop.line;
       txn = busy.exists(line) ? busy[line] : null;
+      record.line = line;
+      record.kind = snoop.kind;
+      record.own_valid = 1'b0;
+      record.own_kind = TX_UNSUPPORTED;
+      record.cycle = tb_cycle;
+      note_own(snoop);
+      if (snoop.own_valid) begin
+        record.own_valid = 1'b1;
+        record.own_kind = snoop.own_kind;
+      end else if (txn != null && !txn.done &&
+                   !(txn.kind inside {TX_WRITE_BACK, TX_WRITE_CLEAN})) begin
+        record.own_valid = 1'b1;
+        record.own_kind = txn.kind;
+      end else if (snoop.write_pending) begin
+        record.own_valid = 1'b1;
+        record.own_kind = snoop.write_kind;
+      end
       write_pending = txn != null && txn.kind inside {TX_WRITE_BACK, TX_WRITE_CLEAN} &&
           (txn.req == null || txn.req.kind != REQ_RAW);
       write_kind = write_pending ? txn.kind : snoop.write_kind;
@@ -1401,16 +1466,19 @@ package fl2_tb_pkg;
             end
           end
           ACSNOOP_CLEAN_SHARED: begin
+            // ACE lets a unique copy stay unique, UniqueDirty passing its data and going to
+            // UniqueClean
             keep = snoop.keep_clean || chance(snoop_keep_pct);
             shared = keep;
             if (dirty) begin
               transfer = 1'b1;
               pass_dirty = 1'b1;
-              next = keep ? L1_SC : L1_I;
+              next = !keep ? L1_I : (current == L1_UD && chance(snoop_unique_pct)) ? L1_UC : L1_SC;
             end else begin
               transfer = chance(snoop_data_pct);
-              next = keep ? current : L1_I;
+              next = !keep ? L1_I : (current == L1_UC && !chance(snoop_unique_pct)) ? L1_SC : current;
             end
+            if (keep && next == L1_UC) shadow.count("unique copy kept after CleanShared");
           end
           ACSNOOP_CLEAN_INVALID: begin
             next = L1_I;
@@ -1438,6 +1506,11 @@ package fl2_tb_pkg;
       snoop.resp[CR_PASS_DIRTY] = pass_dirty;
       snoop.resp[CR_IS_SHARED] = shared;
       snoop.resp[CR_WAS_UNIQUE] = was_unique;
+      record.resp = snoop.resp;
+      if (record_snoops) begin
+        snoop.record_index = answered.size();
+        answered.push_back(record);
+      end
       trace(core, line, $sformatf("answer %s with CRRESP %05b, %s to %s%s", snoop_name(snoop.kind),
                                   snoop.resp, state_name(current), state_name(next),
                                   write_pending ? ", write-back in flight" : ""));
@@ -1813,6 +1886,7 @@ package fl2_tb_pkg;
         out.awvalid = 1'b0;
         if (aw_queue.size() > 0 && !chance(aw_gap_pct)) begin
           txn = aw_queue[0];
+          if (!txn.presented) write_presented(txn);
           txn.presented = 1'b1;
           out.awvalid = 1'b1;
           out.awid = txn.id;
