@@ -16,7 +16,7 @@ export TMPDIR := /tmp
 
 $(shell mkdir -p $(BUILD_DIR)/unit-logs)
 
-.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top model synth perf-latency perf-bandwidth perf-stream mutants help
+.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top soak model synth perf-latency perf-bandwidth perf-stream mutants help
 
 all: lint elab test
 
@@ -28,6 +28,7 @@ help:
 	@echo "make perf-bandwidth  four-core hit bandwidth, large build (limit 85%)"
 	@echo "make perf-stream     streaming-miss throughput, large build"
 	@echo "make mutants         planted one-line faults against their tests"
+	@echo "make soak   every random and use case 1 test on 20 seeds, both builds (not part of CI)"
 	@echo "make model  Murphi protocol models (not part of CI)"
 	@echo "make synth  full-size synthesis of the large build and slow-corner timing (not part of CI)"
 
@@ -82,6 +83,9 @@ perf-stream:
 
 mutants:
 	$(MAKE) --no-print-directory -C dv/mutants mutants
+
+soak:
+	$(MAKE) --no-print-directory -C dv soak
 
 model:
 	$(MAKE) --no-print-directory -C model

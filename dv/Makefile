@@ -5,7 +5,7 @@ SHELL := /bin/bash
 
 ROOT := $(abspath $(CURDIR)/..)
 BUILD_DIR ?= $(ROOT)/build/tb
-BUILDS := large small
+BUILDS := large small large_nobackdoor
 JOBS ?= 2
 TIMEOUT ?= 300
 ONLY ?=
@@ -16,8 +16,15 @@ VERILATOR ?= verilator
 CXX_OPT ?= -O0
 VERILATOR_FLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
   --timescale 1ns/1ps --top-module fl2_tb -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
-  +define+FL2_SRAM_BACKDOOR \
   -MAKEFLAGS "OPT_FAST=$(CXX_OPT) OPT_SLOW=$(CXX_OPT) OPT_GLOBAL=$(CXX_OPT)"
+
+# The large_nobackdoor build compiles the RAM wrappers as they are synthesized
+BACKDOOR_large := +define+FL2_SRAM_BACKDOOR
+BACKDOOR_small := +define+FL2_SRAM_BACKDOOR
+BACKDOOR_large_nobackdoor :=
+FILE_LIST_large := large
+FILE_LIST_small := small
+FILE_LIST_large_nobackdoor := large
 
 SOURCES := $(shell find $(ROOT)/rtl tb models tests -name '*.sv' -o -name '*.svh' -o -name '*.f')
 
@@ -25,7 +32,10 @@ TB_FILES := -F $(ROOT)/rtl/fl2_sva.f -F models/sram/sram.f -F models/axi_mem/axi
   -F models/apb/apb.f tb/fl2_tb_pkg.sv tb/fl2_tb.sv \
   +incdir+tb +incdir+tests/random +incdir+tests/directed +incdir+tests/ecc
 
-.PHONY: test $(addprefix build-,$(BUILDS))
+SOAK_SEEDS ?= 20
+SOAK_BUILDS := large small
+
+.PHONY: test soak $(addprefix build-,$(BUILDS))
 
 # A build that fails marks all of its tests failed
 test:
@@ -40,10 +50,22 @@ test:
 	  fi; \
 	done; \
 	python3 tb/run_tests.py --build-dir $(BUILD_DIR) --jobs $(JOBS) --timeout $(TIMEOUT) \
-	  --only "$(ONLY)" "$${failed[@]}"
+	  --builds $(BUILDS) --only "$(ONLY)" "$${failed[@]}"
+
+# Every random and use case 1 test on seeds 1 to SOAK_SEEDS, outside CI
+soak:
+	@mkdir -p $(BUILD_DIR)
+	@for build in $(SOAK_BUILDS); do \
+	  echo "building $$build"; \
+	  $(MAKE) --no-print-directory build-$$build > $(BUILD_DIR)/build-$$build.log 2>&1 || \
+	    { echo "build $$build failed, see $(BUILD_DIR)/build-$$build.log"; exit 1; }; \
+	done
+	python3 tb/run_tests.py --build-dir $(BUILD_DIR) --jobs $(JOBS) --timeout $(TIMEOUT) \
+	  --builds $(SOAK_BUILDS) --soak $(SOAK_SEEDS) --only "$(ONLY)"
 
 $(addprefix build-,$(BUILDS)): build-%: $(BUILD_DIR)/%/Vfl2_tb
 
 $(BUILD_DIR)/%/Vfl2_tb: $(SOURCES)
-	$(VERILATOR) $(VERILATOR_FLAGS) -Mdir $(BUILD_DIR)/$* -o Vfl2_tb \
-	  -F $(ROOT)/rtl/fl2_$*.f $(TB_FILES)
+	@mkdir -p $(BUILD_DIR)
+	$(VERILATOR) $(VERILATOR_FLAGS) $(BACKDOOR_$*) -Mdir $(BUILD_DIR)/$* -o Vfl2_tb \
+	  -F $(ROOT)/rtl/fl2_$(FILE_LIST_$*).f $(TB_FILES)

@@ -5,8 +5,10 @@ module fl2_tb;
 
 `ifdef FL2_CFG_SMALL
   localparam string BUILD_NAME = "small";
-`else
+`elsif FL2_SRAM_BACKDOOR
   localparam string BUILD_NAME = "large";
+`else
+  localparam string BUILD_NAME = "large_nobackdoor";
 `endif
 
   logic clk = 1'b0;

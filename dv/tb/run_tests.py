@@ -10,6 +10,8 @@ import subprocess
 import sys
 import time
 
+SHIPPED_BUILDS = ("large", "small")
+
 RESULT = re.compile(
     r"RESULT test=(\S+) build=(\S+) seed=(\d+) cycles=(\d+) transactions=(\d+) "
     r"errors=(\d+) (PASS|FAIL)")
@@ -98,6 +100,30 @@ def run_one(args, build, name, seed):
     return result
 
 
+def soak_summary(results, known):
+    """One line per test and build: seeds passed and the failing seeds."""
+    groups = {}
+    for result in results:
+        groups.setdefault((result["name"], result["build"]), []).append(result)
+    failures = 0
+    print()
+    print(f"{'test':34} {'build':6} {'passed':>8}  failing seeds")
+    for (name, build), group in groups.items():
+        failed = [result for result in group if not result["passed"]]
+        line = f"{name:34} {build:6} {len(group) - len(failed):>3} of {len(group):<3} "
+        if failed:
+            first = failed[0]
+            line += " " + " ".join(str(result["seed"]) for result in failed)
+            line += f" (seed {first['seed']}: {first['note'] or 'errors ' + first['errors']})"
+            if known_reason(known, build, name) is not None:
+                line += " known issue"
+            else:
+                failures += 1
+        print(line)
+    print(f"\n{len(results)} runs of {len(groups)} tests, {failures} tests with unexpected failures")
+    return 1 if failures or not results else 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build-dir", required=True)
@@ -106,25 +132,53 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=300)
     parser.add_argument("--only", default="", help="run tests whose name contains this")
+    parser.add_argument("--soak", type=int, default=0,
+                        help="run every random and use case 1 test on seeds 1 to SOAK")
     args = parser.parse_args()
     here = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
     args.case_dir = os.path.join(here, "tests", "cases")
 
+    # The directed, array error and case tests run on the shipped builds only, and a build
+    # such as large_nobackdoor runs what its own list names
+    shipped = [build for build in args.builds if build in SHIPPED_BUILDS]
     entries = []
     for build in args.builds:
         entries += read_list(os.path.join(here, "tests", f"list_{build}.txt"), [build])
     for folder in ("directed", "ecc"):
         entries += [entry for entry in read_list(os.path.join(here, "tests", folder, "list.txt"),
-                                                 args.builds) if entry[0] in args.builds]
+                                                 shipped) if entry[0] in args.builds]
     for path in sorted(glob.glob(os.path.join(args.case_dir, "*.case"))):
         name = "case_" + os.path.splitext(os.path.basename(path))[0]
-        entries += [(build, name, 1) for build in args.builds]
+        entries += [(build, name, 1) for build in shipped]
+    if args.soak:
+        names = []
+        for build, name, _ in entries:
+            if name.startswith(("rand_", "uc1_")) and (build, name) not in names:
+                names.append((build, name))
+        # Seed by seed, so that a soak stopped early has covered every test alike
+        entries = [(build, name, seed) for seed in range(1, args.soak + 1)
+                   for build, name in names]
     if args.only:
         entries = [entry for entry in entries if args.only in entry[1]]
     known = read_known(os.path.join(here, "known_issues.txt"))
 
+    progress = None
+    if args.soak:
+        progress = open(os.path.join(args.build_dir, "soak-progress.txt"), "w")
+
+    def run_logged(entry):
+        result = run_one(args, *entry)
+        if progress is not None:
+            progress.write(f"{result['name']} {result['build']} {result['seed']} "
+                           f"{'PASS' if result['passed'] else 'FAIL ' + result['note']}\n")
+            progress.flush()
+        return result
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda entry: run_one(args, *entry), entries))
+        results = list(pool.map(run_logged, entries))
+
+    if args.soak:
+        return soak_summary(results, known)
 
     failures = 0
     print()
