@@ -14,6 +14,7 @@
 //   snoopdata <core> <percent>        clean copies sent as CD data
 //   snoopunique <core> <percent>      unique copies kept unique on CleanShared
 //   await <core> <snoop> <line>       until the core has such a snoop waiting for its CR
+//   awaitcr <core> <snoop> <line>     until the core has given the CR of such a snoop
 //   decide <core> <line>              the core's waiting snoops of the line are decided
 //                                     now, keeping a copy where the snoop allows
 //   ids <core> <id>                   one ARID and AWID for every transaction of the core
@@ -24,7 +25,8 @@
 // transaction of the line was outstanding between the AC and the CR if during= is given
 // (a WriteBack or WriteClean only once on AW), and with exactly the CR bits
 // DataTransfer, PassDirty and IsShared listed in answer= (joined by '+', or "none").
-// Every case file needs one, so a replay that misses its race fails. '#' starts a comment.
+// Every case file needs one, so a replay that misses its race fails, and an await that
+// times out fails it too. '#' starts a comment.
 
   typedef struct {
     int number;
@@ -218,15 +220,23 @@
     address = addr_line(case_address(line));
     for (int i = 0; i < 2000; i++) begin
       seen = 1'b0;
-      for (int s = l1[core].snoops_processed; s < l1[core].snoops.size(); s++) begin
-        if (l1[core].snoops[s].line == address &&
-            snoop_name(l1[core].snoops[s].kind) == words[2]) seen = 1'b1;
+      if (words[0] == "await") begin
+        for (int s = l1[core].snoops_processed; s < l1[core].snoops.size(); s++) begin
+          if (l1[core].snoops[s].line == address &&
+              snoop_name(l1[core].snoops[s].kind) == words[2]) seen = 1'b1;
+        end
+      end else begin
+        foreach (l1[core].answered[s]) begin
+          if (l1[core].answered[s].line == address && l1[core].answered[s].cr_given &&
+              snoop_name(l1[core].answered[s].kind) == words[2]) seen = 1'b1;
+        end
       end
       if (seen) return;
       @(posedge clk);
     end
-    tb_error($sformatf("case line %0d: no %s snoop of line %0d reached core %0d in 2000 cycles",
-                       number, words[2], line, core));
+    tb_error($sformatf("case line %0d: no %s snoop of line %0d %s core %0d in 2000 cycles",
+                       number, words[2], line, words[0] == "await" ? "reached" : "answered by",
+                       core));
   endtask
 
   task automatic case_mask(input string who, input string value, input int number);
@@ -286,7 +296,7 @@
         end else begin
           set_snoop_delay(core, cycles, cycles);
         end
-      end else if (words[0] == "await" && words.size() == 4) begin
+      end else if (words[0] inside {"await", "awaitcr"} && words.size() == 4) begin
         case_await(words, number);
       end else if (words[0] == "decide" && words.size() == 3) begin
         core = words[1].atoi();

@@ -705,6 +705,7 @@ package fl2_tb_pkg;
     logic [4:0] resp;
     bit own_valid;
     txn_kind_e own_kind;
+    bit cr_given;
     longint unsigned cycle;
   } snoop_record_t;
 
@@ -1233,10 +1234,12 @@ package fl2_tb_pkg;
     // Snoops
     function void cr_sent();
       note_own(snoops[0]);
-      if (snoops[0].record_index >= 0 && snoops[0].record_index < answered.size() &&
-          snoops[0].own_valid) begin
-        answered[snoops[0].record_index].own_valid = 1'b1;
-        answered[snoops[0].record_index].own_kind = snoops[0].own_kind;
+      if (snoops[0].record_index >= 0 && snoops[0].record_index < answered.size()) begin
+        answered[snoops[0].record_index].cr_given = 1'b1;
+        if (snoops[0].own_valid) begin
+          answered[snoops[0].record_index].own_valid = 1'b1;
+          answered[snoops[0].record_index].own_kind = snoops[0].own_kind;
+        end
       end
       void'(snoops.pop_front());
       snoops_processed--;
@@ -1393,6 +1396,7 @@ package fl2_tb_pkg;
       record.own_valid = 1'b0;
       record.own_kind = TX_UNSUPPORTED;
       record.cycle = tb_cycle;
+      record.cr_given = 1'b0;
       note_own(snoop);
       if (snoop.own_valid) begin
         record.own_valid = 1'b1;
