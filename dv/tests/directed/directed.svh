@@ -266,6 +266,8 @@
   `include "test_nosnoop_fill_writeback.svh"
   `include "test_hit_latency.svh"
   `include "test_hit_bandwidth.svh"
+  `include "test_clean_shared_unique.svh"
+  `include "test_reserved_set_wait.svh"
 
   task automatic run_directed(input string name, output bit found);
     found = 1'b1;
@@ -286,6 +288,8 @@
       "test_nosnoop_fill_writeback": test_nosnoop_fill_writeback();
       "test_hit_latency": test_hit_latency();
       "test_hit_bandwidth": test_hit_bandwidth();
+      "test_clean_shared_unique": test_clean_shared_unique();
+      "test_reserved_set_wait": test_reserved_set_wait();
       default: found = 1'b0;
     endcase
   endtask
