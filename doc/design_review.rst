@@ -10,6 +10,11 @@ of them (B2 and B5) replace parts of earlier fixes (A3 and A15). Some of the
 fixes belong to features that are not built yet, and the last column says
 which.
 
+Rows V1 to V6 come from a read of the verification of the landed block. They
+are weaknesses of the testbench, not faults of the design, and each names the
+check that closes it. Where such a check found a design fault, the row says so
+and the fault is listed in ``dv/known_issues.txt``.
+
 The last column names the test or run that covers each row. Top-level tests
 are in the lists under ``dv/tests`` (``case_`` tests replay the files in
 ``dv/tests/cases``), and bank unit tests are in ``dv/unit/bank``. The
@@ -238,3 +243,73 @@ already handled, not built yet or still open.
        and Evict, chosen by AWSNOOP at acceptance. These may be dispatched
        past blocked WriteNoSnoops.
      - Fixed, ``test_nosnoop_fill_writeback``
+   * - V1
+     - The case files replay the counterexamples of the protocol models, but
+       the case format could not set allocation masks, so the cases that
+       need an eviction never reached it. No replay checked that its race
+       happened, so every one passed whatever the block did.
+     - Missed test
+     - A case can commit allocation masks through the APB host, set the
+       snoop answers and delays of an L1, wait for a snoop, and must name
+       the snoop its race depends on in an ``expect`` line, which is checked
+       against the snoops the L1 answered. A replay that misses its race or
+       times out waiting for a snoop fails.
+     - The ten ``case_`` tests on both builds. Without their mask lines the
+       four cases that need an eviction fail.
+   * - V2
+     - Inclusion was checked when an L1 state changed and in a sweep every
+       32 cycles, so a holder bit dropped or a held line invalidated by the
+       block alone was seen up to 32 cycles late, or not at all if it was
+       restored in between.
+     - Missed check
+     - The SRAM models log every tag row write. In the cycle of the write
+       the testbench compares the row with the one it replaced and checks
+       inclusion and ownership for the lines of every changed entry, besides
+       every line whose L1 state changed. The sweep is off by default
+       (``+sweep_interval``). The specification keeps a victim's tag entry
+       valid until its eviction has ended, and no test found a write that
+       moved a line's record.
+     - ``tb_selftest`` (a holder bit cleared by the back door must be
+       reported within two cycles), and every top-level test
+   * - V3
+     - Random tests ran on one or two seeds each.
+     - Missed test
+     - ``make soak`` runs every random and use case 1 test on seeds 1 to 20
+       on both builds, outside CI.
+     - ``make soak``, result in the README
+   * - V4
+     - The RAM wrappers were simulated only with the back door define
+       ``FL2_SRAM_BACKDOOR``, never as they are synthesized.
+     - Missed test
+     - ``make test`` builds the large build a second time without the define
+       and runs two tests on it. The testbench describes the tag and data
+       macros from the row formats of the specification, so its checks
+       still read the arrays. These tests flip no bits.
+     - ``uc1_hot`` and ``test_dirty_victim_both`` on ``large_nobackdoor``
+   * - V5
+     - The L1 model always gave up a unique copy after passing dirty data
+       to a CleanShared snoop, so a block that stops treating such a core as
+       owner could not fail any test.
+     - Missed test
+     - The L1 model keeps UniqueClean after passing dirty data to a
+       CleanShared snoop, and keeps a clean unique copy unique, each at
+       random. A directed test works through the case: core 0 holds X
+       UniqueDirty, core 1 sends CleanShared X, core 0 passes its data and
+       keeps X UniqueClean, stores silently, and core 1's ReadShared X must
+       snoop core 0 and return the new data. It also checks that the
+       CleanShared answer with PassDirty happened.
+     - ``test_clean_shared_unique`` on both builds, ``rand_clean_shared``,
+       ``uc1_all_types``. They fail until the directory keeps such a core
+       as owner, listed in ``dv/known_issues.txt``.
+   * - V6
+     - No test filled every allowed way of a set with reservations, so a
+       miss answered SLVERR for lack of a way, or never woken, went unseen.
+     - Missed test
+     - A directed test gives two cores the same one or two ways, fills them
+       with outstanding fills (slow memory, and a fill that fails with a
+       read error), checks at the further miss that those memory reads are
+       still in flight, and requires the miss to complete without SLVERR,
+       before the slow fill when the failed fill released a way.
+     - ``test_reserved_set_wait`` on both builds. A miss is not woken by
+       the failed fill and waits for the slow one, listed in
+       ``dv/known_issues.txt``.

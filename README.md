@@ -72,8 +72,9 @@ make -k -j4 --output-sync=target lint elab test
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the large and small builds (waivers with reasons in `rtl/lint/verilator.vlt`) |
 | `make elab` | Yosys reads the whole design and rejects latches, combinational loops, undriven and multiply driven nets |
-| `make test` | unit tests under `dv/unit/` and the top-level tests under `dv/` on both builds, fixed seeds, random initial state, assertions on |
+| `make test` | unit tests under `dv/unit/` and the top-level tests under `dv/` on both builds, fixed seeds, random initial state, assertions on, and two of them on the large build with the RAM wrappers compiled as synthesized (`large_nobackdoor`, without `FL2_SRAM_BACKDOOR`) |
 | `make perf-latency`, `make perf-bandwidth`, `make perf-stream` | the performance tests alone |
+| `make soak` | every random and use case 1 test on seeds 1 to 20 on both builds, one summary line per test (not in CI) |
 | `make mutants` | 30 planted one-line RTL faults, each applied to a copy of the RTL and run against its test (not in CI yet, see the known issues) |
 | `make synth` | full-size synthesis of the large build and slow-corner timing (not in CI, about 40 minutes) |
 | `make model` | the Murphi models of the protocol and the bank pipeline (not in CI, needs the Debian package rumur) |
@@ -107,8 +108,5 @@ but do not fail it. The other known issues are:
 | a data double-bit error in an L2-dirty line found by an eviction or a clean | the line is written to memory as read, without an error, because the lost-line list is not built (found by reading the write-back path, no test yet) |
 | CleanShared snoop to an L1 holding the line dirty | the block stops treating the L1 as owner when it passes dirty data, so an ACE L1 that keeps the line UniqueClean after such a snoop could later store without being snooped; the specification requires the L1 to keep at most a SharedClean copy; the Murphi model found that a kept UniqueClean copy would also need snoop data dropped after a merged write, which the RTL does not do (found by the model and by reasoning) |
 | a miss that finds every allowed way only reserved | the block answers SLVERR when no transaction holds a way in the set; whether a woken waiter's reservation is always counted there was not checked (found by reading, no test) |
-| RAM wrapper back door | the testbenches compile the RAM wrappers with the simulation-only define `FL2_SRAM_BACKDOOR`; no test runs the wrappers without it |
-| replay of the model cases that need an eviction | seven of the ten files in `dv/tests/cases/` need every core's allocation mask set to way 0 alone, and the case format has no mask directive yet, so their replays pass without reaching the eviction |
-| inclusion checker | inclusion is checked on every cycle in which an L1 state changes and in a sweep of all held lines every 32 cycles, so a holder bit dropped by the L2 alone for less than 32 cycles can be missed (`+sweep_interval=1` checks every cycle) |
 | mutation testing | `make mutants` fails: of the 30 mutants in `dv/mutants/mutants.tsv`, 19 are killed, 3 are proved equivalent, 2 are waived as equivalent, and 6 survive (m17, m18, m20, m24, m27, m28), so it is not in CI yet; the tests each survivor needs are listed in `dv/mutants/README.rst` |
 | coverage and formal targets | not built yet |
