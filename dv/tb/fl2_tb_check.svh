@@ -356,7 +356,7 @@
 `endif
     for (int b = 0; b < NUM_BANKS; b++) begin
       tag_bank_of[tag_ram_path(b)] = b;
-      fl2_sram_backdoor_pkg::bd_watch(tag_ram_path(b));
+      fl2_sram_backdoor_pkg::bd_watch_writes(tag_ram_path(b));
     end
     tag_watch_set = 1'b1;
   endfunction

@@ -199,7 +199,7 @@ package fl2_sram_backdoor_pkg;
     entry.width = width;
   endfunction
 
-  function automatic void bd_watch(string wrapper_path);
+  function automatic void bd_watch_writes(string wrapper_path);
     if (!wrappers.exists(wrapper_path)) begin
       $fatal(1, "back door: no RAM wrapper registered at %s", wrapper_path);
     end
