@@ -34,6 +34,7 @@ TB_FILES := -F $(ROOT)/rtl/fl2_sva.f -F models/sram/sram.f -F models/axi_mem/axi
 
 SOAK_SEEDS ?= 20
 SOAK_BUILDS := large small
+SOAK_RESUME ?=
 
 .PHONY: test soak $(addprefix build-,$(BUILDS))
 
@@ -61,7 +62,7 @@ soak:
 	    { echo "build $$build failed, see $(BUILD_DIR)/build-$$build.log"; exit 1; }; \
 	done
 	python3 tb/run_tests.py --build-dir $(BUILD_DIR) --jobs $(JOBS) --timeout $(TIMEOUT) \
-	  --builds $(SOAK_BUILDS) --soak $(SOAK_SEEDS) --only "$(ONLY)"
+	  --builds $(SOAK_BUILDS) --soak $(SOAK_SEEDS) --only "$(ONLY)" $(if $(SOAK_RESUME),--resume)
 
 $(addprefix build-,$(BUILDS)): build-%: $(BUILD_DIR)/%/Vfl2_tb
 

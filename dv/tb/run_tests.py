@@ -100,10 +100,24 @@ def run_one(args, build, name, seed):
     return result
 
 
+def read_progress(path):
+    """Runs of an earlier soak: '<test> <build> <seed> PASS|FAIL [note]'."""
+    results = []
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split(None, 4)
+            if len(fields) < 4 or fields[3] not in ("PASS", "FAIL"):
+                continue
+            results.append({"name": fields[0], "build": fields[1], "seed": int(fields[2]),
+                             "passed": fields[3] == "PASS", "errors": "-",
+                             "note": fields[4].strip() if len(fields) > 4 else ""})
+    return results
+
+
 def soak_summary(results, known):
     """One line per test and build: seeds passed and the failing seeds."""
     groups = {}
-    for result in results:
+    for result in sorted(results, key=lambda result: result["seed"]):
         groups.setdefault((result["name"], result["build"]), []).append(result)
     failures = 0
     print()
@@ -134,6 +148,8 @@ def main():
     parser.add_argument("--only", default="", help="run tests whose name contains this")
     parser.add_argument("--soak", type=int, default=0,
                         help="run every random and use case 1 test on seeds 1 to SOAK")
+    parser.add_argument("--resume", action="store_true",
+                        help="keep the runs a stopped soak finished and run the rest")
     args = parser.parse_args()
     here = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
     args.case_dir = os.path.join(here, "tests", "cases")
@@ -163,8 +179,14 @@ def main():
     known = read_known(os.path.join(here, "known_issues.txt"))
 
     progress = None
+    finished = []
     if args.soak:
-        progress = open(os.path.join(args.build_dir, "soak-progress.txt"), "w")
+        progress_path = os.path.join(args.build_dir, "soak-progress.txt")
+        if args.resume and os.path.exists(progress_path):
+            finished = read_progress(progress_path)
+            done = {(result["build"], result["name"], result["seed"]) for result in finished}
+            entries = [entry for entry in entries if entry not in done]
+        progress = open(progress_path, "a" if args.resume else "w")
 
     def run_logged(entry):
         result = run_one(args, *entry)
@@ -178,7 +200,7 @@ def main():
         results = list(pool.map(run_logged, entries))
 
     if args.soak:
-        return soak_summary(results, known)
+        return soak_summary(finished + results, known)
 
     failures = 0
     print()
