@@ -35,7 +35,7 @@ def read_list(path, default_builds):
 
 
 def read_known(path):
-    """Lines are '<test>[@build] <reason>'."""
+    """Lines are '<test>[@build][/seed] <reason>'."""
     known = {}
     if not os.path.exists(path):
         return known
@@ -44,13 +44,18 @@ def read_known(path):
             if not line.strip() or line.lstrip().startswith("#"):
                 continue
             fields = line.split(None, 1)
-            name, _, build = fields[0].partition("@")
-            known[(name, build or None)] = fields[1].strip() if len(fields) > 1 else ""
+            key, _, seed = fields[0].partition("/")
+            name, _, build = key.partition("@")
+            known[(name, build or None, int(seed) if seed else None)] = (
+                fields[1].strip() if len(fields) > 1 else "")
     return known
 
 
-def known_reason(known, build, name):
-    return known.get((name, build), known.get((name, None)))
+def known_reason(known, build, name, seed=None):
+    for key in ((name, build, seed), (name, None, seed), (name, build, None), (name, None, None)):
+        if key in known:
+            return known[key]
+    return None
 
 
 def run_one(args, build, name, seed):
@@ -129,7 +134,8 @@ def soak_summary(results, known):
             first = failed[0]
             line += " " + " ".join(str(result["seed"]) for result in failed)
             line += f" (seed {first['seed']}: {first['note'] or 'errors ' + first['errors']})"
-            if known_reason(known, build, name) is not None:
+            if all(known_reason(known, build, name, result["seed"]) is not None
+                   for result in failed):
                 line += " known issue"
             else:
                 failures += 1
@@ -207,7 +213,7 @@ def main():
     print(f"{'test':34} {'build':6} {'seed':>5} {'cycles':>8} {'txns':>7} {'errors':>6} "
           f"{'secs':>5}  result")
     for result in results:
-        reason = known_reason(known, result["build"], result["name"])
+        reason = known_reason(known, result["build"], result["name"], result["seed"])
         if result["passed"]:
             verdict = "PASS" if reason is None else "PASS (known issue passes, remove it)"
         elif reason is not None:
