@@ -120,6 +120,14 @@ package fl2_sram_backdoor_pkg;
     return macro_words[macros[id].base+row];
   endfunction
 
+  // Read watch on chosen macros, so a test can see when the design reads a row
+  bit watched[int unsigned];
+  int unsigned watch_rows[int unsigned][$];
+
+  function automatic void bd_macro_read_port(int unsigned id, int unsigned row);
+    if (watched.exists(id)) watch_rows[id].push_back(row);
+  endfunction
+
   function automatic void bd_macro_write(int unsigned id, int unsigned row, bd_word_t value,
                                          bd_word_t mask);
     int unsigned index;
@@ -250,6 +258,27 @@ package fl2_sram_backdoor_pkg;
       bd_macro_write(entry.column_ids[column], row, bd_word_t'(value >> (column * column_width)),
                      bd_word_t'(mask >> (column * column_width)));
     end
+  endfunction
+
+  // Rows the design has read through the port of one column since the last call
+  function automatic void bd_watch(string wrapper_path, int unsigned column);
+    bd_wrapper entry;
+    entry = checked_wrapper(wrapper_path, 0);
+    if (entry.has_flops || !entry.column_ids.exists(column)) begin
+      $fatal(1, "back door: %s has no macro column %0d to watch", wrapper_path, column);
+    end
+    watched[entry.column_ids[column]] = 1'b1;
+    watch_rows[entry.column_ids[column]].delete();
+  endfunction
+
+  function automatic void bd_take_reads(string wrapper_path, int unsigned column,
+                                        ref int unsigned rows[$]);
+    bd_wrapper entry;
+    int unsigned id;
+    entry = checked_wrapper(wrapper_path, 0);
+    id = entry.column_ids[column];
+    rows = watch_rows[id];
+    watch_rows[id].delete();
   endfunction
 
   function automatic void bd_flip(string wrapper_path, int unsigned row, int unsigned bit_index);

@@ -31,6 +31,7 @@ module fl2_sram_model_1p #(
       if (ren) dout <= WIDTH'(bd_macro_read(id, addr));
     end else if (men && ren) begin
       dout <= WIDTH'(bd_macro_read(id, addr));
+      bd_macro_read_port(id, addr);
     end
   end
 
