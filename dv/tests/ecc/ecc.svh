@@ -244,11 +244,263 @@
     end
   endfunction
 
+  // Error log, interrupt and lost-line registers
+  localparam logic [APB_ADDR_W-1:0] ECC_IRQ_STATUS = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] ECC_IRQ_ENABLE = 12'h044;
+  localparam logic [APB_ADDR_W-1:0] ECC_UNSUPPORTED = 12'h048;
+  localparam logic [APB_ADDR_W-1:0] ECC_RETIRE = 12'h050;
+  localparam logic [APB_ADDR_W-1:0] ECC_RECOMMISSION = 12'h054;
+  localparam logic [APB_ADDR_W-1:0] ECC_RETIRED = 12'h058;
+  localparam logic [APB_ADDR_W-1:0] ECC_RETIRE_STATUS = 12'h05C;
+  localparam logic [APB_ADDR_W-1:0] ECC_SCRUB_CTRL = 12'h080;
+  localparam logic [APB_ADDR_W-1:0] ECC_SCRUB_INTERVAL = 12'h084;
+  localparam logic [APB_ADDR_W-1:0] ECC_ERR_STATUS = 12'h090;
+  localparam logic [APB_ADDR_W-1:0] ECC_ERR_INFO = 12'h094;
+  localparam logic [APB_ADDR_W-1:0] ECC_ERR_ADDR = 12'h098;
+  localparam logic [APB_ADDR_W-1:0] ECC_ERR_CORRECTED = 12'h09C;
+  localparam logic [APB_ADDR_W-1:0] ECC_ERR_UNCORRECTABLE = 12'h0A0;
+  localparam logic [APB_ADDR_W-1:0] ECC_LOST_SELECT = 12'h0B0;
+  localparam logic [APB_ADDR_W-1:0] ECC_LOST_ENTRY = 12'h0B4;
+  localparam logic [APB_ADDR_W-1:0] ECC_LOST_CLEAR = 12'h0B8;
+  localparam logic [APB_ADDR_W-1:0] ECC_LOST_STATUS = 12'h0BC;
+
+  localparam int unsigned IRQ_CORRECTED = 0;
+  localparam int unsigned IRQ_UNCORRECTABLE = 1;
+  localparam int unsigned IRQ_FATAL = 2;
+  localparam int unsigned IRQ_UNSUPPORTED = 3;
+
+  localparam int unsigned LOST_PER_BANK = 4;
+
+  typedef enum int {
+    CLASS_CORRECTED = 0,
+    CLASS_DOUBLE_CLEAN = 1,
+    CLASS_DOUBLE_DIRTY = 2,
+    CLASS_TAG_DOUBLE = 3,
+    CLASS_MEMORY_READ = 4,
+    CLASS_MEMORY_WRITE = 5
+  } error_class_e;
+
+  typedef enum int {
+    ARRAY_TAG = 0,
+    ARRAY_DATA = 1,
+    ARRAY_MEMORY = 2
+  } error_array_e;
+
+  // Memory transactions per line, seen at the AXI master port
+  int unsigned mem_reads_of[line_addr_t];
+  int unsigned mem_writes_of[line_addr_t];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (mem_arvalid && mem_arready) begin
+        if (!mem_reads_of.exists(addr_line(mem_araddr))) mem_reads_of[addr_line(mem_araddr)] = 0;
+        mem_reads_of[addr_line(mem_araddr)]++;
+      end
+      if (mem_awvalid && mem_awready) begin
+        if (!mem_writes_of.exists(addr_line(mem_awaddr))) mem_writes_of[addr_line(mem_awaddr)] = 0;
+        mem_writes_of[addr_line(mem_awaddr)]++;
+      end
+    end
+  end
+
+  function automatic int unsigned mem_reads(addr_t addr);
+    return mem_reads_of.exists(addr_line(addr)) ? mem_reads_of[addr_line(addr)] : 0;
+  endfunction
+
+  function automatic int unsigned mem_writes(addr_t addr);
+    return mem_writes_of.exists(addr_line(addr)) ? mem_writes_of[addr_line(addr)] : 0;
+  endfunction
+
+  // Interrupt outputs against IRQ_STATUS and IRQ_ENABLE, sampled between edges
+  function automatic void irq_check_pins(logic [31:0] status, logic [31:0] enable, string what);
+    logic [31:0] active;
+    logic [3:0] expected;
+    logic [3:0] seen;
+    active = status & enable;
+    expected = {|active[9:4], active[IRQ_FATAL], active[IRQ_UNCORRECTABLE] |
+                active[IRQ_UNSUPPORTED], active[IRQ_CORRECTED]};
+    seen = {irq_maint, irq_fatal, irq_uncorrectable, irq_corrected};
+    tb_check(seen == expected, $sformatf(
+             "%s: irq maint, fatal, uncorrectable, corrected are %4b, %4b expected %s %08h %s %08h",
+             what, seen, expected, "from IRQ_STATUS", status, "and IRQ_ENABLE", enable));
+  endfunction
+
+  // Clean slate: log rearmed, counters and interrupt causes cleared
+  task automatic errlog_clear();
+    u_apb.write(ECC_ERR_STATUS, 32'h3);
+    u_apb.write(ECC_ERR_CORRECTED, 32'h0);
+    u_apb.write(ECC_ERR_UNCORRECTABLE, 32'h0);
+    u_apb.write(ECC_IRQ_STATUS, 32'h3FF);
+  endtask
+
+  // Status bit set by its event, and every output following status and enable
+  task automatic irq_expect(input int unsigned cause, input bit expected, input string what);
+    logic [31:0] status;
+    logic [31:0] enable;
+    reg_read(ECC_IRQ_STATUS, status);
+    reg_read(ECC_IRQ_ENABLE, enable);
+    tb_check(status[cause] == expected, $sformatf("%s: IRQ_STATUS %08h, bit %0d should be %0b",
+                                                  what, status, cause, expected));
+    @(negedge clk);
+    irq_check_pins(status, enable, what);
+  endtask
+
+  // First error in the log. Location fields that a class does not define are skipped
+  // with a negative value.
+  task automatic errlog_expect(input error_class_e error_class, input error_array_e array,
+                               input addr_t addr, input int way, input bit check_addr,
+                               input string what);
+    logic [31:0] status;
+    logic [31:0] info;
+    logic [31:0] address;
+    reg_read(ECC_ERR_STATUS, status);
+    reg_read(ECC_ERR_INFO, info);
+    reg_read(ECC_ERR_ADDR, address);
+    tb_check(status[0], $sformatf("%s: ERR_STATUS %08h, valid expected", what, status));
+    tb_check(info[2:0] == 3'(error_class), $sformatf(
+             "%s: ERR_INFO %08h has class %0d, %0d expected", what, info, info[2:0],
+             error_class));
+    tb_check(info[5:4] == 2'(array), $sformatf("%s: ERR_INFO %08h has array %0d, %0d expected",
+                                               what, info, info[5:4], array));
+    if (array != ARRAY_MEMORY) begin
+      tb_check(info[9:8] == 2'(addr_bank(addr)), $sformatf(
+               "%s: ERR_INFO %08h has bank %0d, %0d expected", what, info, info[9:8],
+               addr_bank(addr)));
+      tb_check(info[30:24] == 7'(addr_set(addr)), $sformatf(
+               "%s: ERR_INFO %08h has set %0d, %0d expected", what, info, info[30:24],
+               addr_set(addr)));
+      if (way >= 0) begin
+        tb_check(info[19:16] == 4'(way), $sformatf(
+                 "%s: ERR_INFO %08h has way %0d, %0d expected", what, info, info[19:16], way));
+      end
+    end
+    if (check_addr) begin
+      tb_check(address == {line_base(addr_line(addr))}, $sformatf(
+               "%s: ERR_ADDR %08h, %08h expected", what, address, line_base(addr_line(addr))));
+    end
+  endtask
+
+  task automatic errlog_expect_count(input logic [APB_ADDR_W-1:0] offset,
+                                     input int unsigned minimum, input int unsigned maximum,
+                                     input string what);
+    logic [31:0] count;
+    reg_read(offset, count);
+    tb_check(count >= minimum && count <= maximum, $sformatf(
+             "%s: %s reads %0d, %0d to %0d expected", what,
+             (offset == ECC_ERR_CORRECTED) ? "ERR_CORRECTED" : "ERR_UNCORRECTABLE", count,
+             minimum, maximum));
+  endtask
+
+  // Lost-line list: entry of a line, or -1
+  task automatic lost_find(input addr_t addr, output int entry);
+    logic [31:0] value;
+    entry = -1;
+    for (int e = 0; e < LOST_PER_BANK; e++) begin
+      u_apb.write(ECC_LOST_SELECT, (32'(addr_bank(addr)) << 8) | 32'(e));
+      reg_read(ECC_LOST_ENTRY, value);
+      if (value[0] && value[31:6] == addr[31:6]) entry = e;
+    end
+  endtask
+
+  task automatic lost_expect(input addr_t addr, input bit present, input string what);
+    int entry;
+    logic [31:0] status;
+    lost_find(addr, entry);
+    tb_check((entry >= 0) == present, $sformatf("%s: line %08h %0s on the lost-line list", what,
+                                                addr, (entry >= 0) ? "is" : "is not"));
+    reg_read(ECC_LOST_STATUS, status);
+    if (present) begin
+      tb_check(status[addr_bank(addr)], $sformatf("%s: LOST_STATUS %08h lacks bank %0d", what,
+                                                  status, addr_bank(addr)));
+    end
+  endtask
+
+  // Clears the entry of a line. The line was lost, so from here on its value is the one
+  // memory holds.
+  task automatic lost_clear(input addr_t addr, input string what);
+    int entry;
+    lost_find(addr, entry);
+    if (entry < 0) begin
+      tb_error($sformatf("%s: no lost-line entry to clear for %08h", what, addr));
+      return;
+    end
+    u_apb.write(ECC_LOST_SELECT, (32'(addr_bank(addr)) << 8) | 32'(entry));
+    u_apb.write(ECC_LOST_CLEAR, 32'h1);
+    shadow.reload(addr_line(addr), u_mem.read_line(addr_line(addr)));
+    lost_expect(addr, 1'b0, {what, ", after LOST_CLEAR"});
+  endtask
+
+  // A request that must fail, and a read that must fail on every beat
+  task automatic ecc_expect_slverr(input fl2_tb_req req, input string what);
+    directed_wait(req, 10000, what);
+    if (!req.error) begin
+      tb_error($sformatf("%s: answered OKAY, SLVERR expected", what));
+    end else if (req.last_txn != null && !req.last_txn.write) begin
+      foreach (req.last_txn.rresp[i]) begin
+        tb_check(req.last_txn.rresp[i][1:0] == RESP_SLVERR, $sformatf(
+                 "%s: beat %0d answered RRESP %04b, every beat must be SLVERR", what, i,
+                 req.last_txn.rresp[i]));
+      end
+    end
+  endtask
+
+  // Data array reads seen at the check-byte macro of a bank (column 8 of the row)
+  localparam int unsigned ECC_CHECK_COLUMN = WORDS_PER_LINE;
+
+  function automatic void ecc_watch_reads(int unsigned bank);
+    fl2_sram_backdoor_pkg::bd_watch(ecc_data_path(bank), ECC_CHECK_COLUMN);
+  endfunction
+
+  function automatic void ecc_take_reads(int unsigned bank, ref int unsigned rows[$]);
+    fl2_sram_backdoor_pkg::bd_take_reads(ecc_data_path(bank), ECC_CHECK_COLUMN, rows);
+  endfunction
+
+  // Long waits with nothing in flight count as progress, so the first request after one
+  // does not trip the watchdog
+  task automatic ecc_wait_idle(input int unsigned cycles);
+    wait_cycles(cycles);
+    foreach (l1[c]) l1[c].progress();
+  endtask
+
+  // Allocation mask of one way for one core, every way for the others
+  task automatic ecc_one_way(input int core, input int way);
+    way_mask_t masks[NUM_CORES];
+    foreach (masks[c]) masks[c] = '1;
+    masks[core] = way_bit(way);
+    commit_masks(masks);
+  endtask
+
+  // Line of one core in a chosen way: the mask confines its fill there
+  task automatic ecc_place(input int core, input addr_t addr, input int way, input bit dirty);
+    ecc_one_way(core, way);
+    if (dirty) begin
+      l1_store(core, addr, random_line(), '1);
+      l1_evict(core, addr);
+    end else begin
+      directed_load(core, addr);
+      l1_drop(core, addr);
+    end
+    commit_all_ways();
+  endtask
+
   `include "test_ecc_single_data.svh"
   `include "test_ecc_single_tag.svh"
   `include "test_stuck_tag_bit.svh"
   `include "test_tag_double_dirty.svh"
   `include "test_ecc_double_clean_data.svh"
+  `include "test_ecc_correct_log.svh"
+  `include "test_ecc_double_dirty.svh"
+  `include "test_partial_write_ecc.svh"
+  `include "test_tag_double_bit.svh"
+  `include "test_scrub_idle.svh"
+  `include "test_scrub_vs_writeback.svh"
+  `include "test_mem_read_error.svh"
+  `include "test_mem_write_error.svh"
+  `include "test_lost_overflow.svh"
+  `include "test_evict_double_dirty.svh"
+  `include "test_retire_double_dirty.svh"
+  `include "test_unsupported_status.svh"
+  `include "test_regs_access.svh"
 
   task automatic run_ecc(input string name, output bit found);
     found = 1'b1;
@@ -258,6 +510,19 @@
       "test_stuck_tag_bit": test_stuck_tag_bit();
       "test_tag_double_dirty": test_tag_double_dirty();
       "test_ecc_double_clean_data": test_ecc_double_clean_data();
+      "test_ecc_correct_log": test_ecc_correct_log();
+      "test_ecc_double_dirty": test_ecc_double_dirty();
+      "test_partial_write_ecc": test_partial_write_ecc();
+      "test_tag_double_bit": test_tag_double_bit();
+      "test_scrub_idle": test_scrub_idle();
+      "test_scrub_vs_writeback": test_scrub_vs_writeback();
+      "test_mem_read_error": test_mem_read_error();
+      "test_mem_write_error": test_mem_write_error();
+      "test_lost_overflow": test_lost_overflow();
+      "test_evict_double_dirty": test_evict_double_dirty();
+      "test_retire_double_dirty": test_retire_double_dirty();
+      "test_unsupported_status": test_unsupported_status();
+      "test_regs_access": test_regs_access();
       default: found = 1'b0;
     endcase
   endtask

@@ -10,7 +10,9 @@
     int owner;
     int reader;
     int other;
-    longint unsigned reads_before;
+    int unsigned reads_before;
+    int found_way;
+    tag_entry_t entry;
     fl2_sram_backdoor_pkg::bd_row_t row;
     fl2_tb_req req;
     string what;
@@ -76,14 +78,25 @@
       reader = (owner + 1) % NUM_CORES;
       other = (owner + 2) % NUM_CORES;
       what = $sformatf("line %08h kind %0d word %0d", lines[i], kind, bad_word[i]);
-      reads_before = u_mem.read_count;
+      errlog_clear();
+      reads_before = mem_reads(lines[i]);
       req = l1_request(reader, REQ_LOAD, lines[i]);
       ecc_expect_okay(req, $sformatf("%s: core %0d ReadShared", what, reader));
       tb_check(req.error || req.result == shadow.value[addr_line(lines[i])], $sformatf(
                "%s: ReadShared returned data other than the latest value", what));
-      tb_check(u_mem.read_count > reads_before, $sformatf(
-               "%s: the line was not refetched from memory", what));
+      tb_check(mem_reads(lines[i]) > reads_before, $sformatf(
+               "%s: no memory read of the line, so it was not refetched", what));
       ecc_read_nosnoop(other, lines[i] + 8 * bad_word[i], 8'd0, 3'd3, what);
       ecc_load(other, lines[i], what);
+
+      // Logged, and the refetched copy replaced the failed one
+      wait_quiet();
+      errlog_expect(CLASS_DOUBLE_CLEAN, ARRAY_DATA, lines[i], ways[i], 1'b1, what);
+      errlog_expect_count(ECC_ERR_UNCORRECTABLE, 1, 1, what);
+      tb_check(l2_lookup(lines[i], entry, found_way), $sformatf("%s: the line left the L2", what));
+      if (found_way >= 0) begin
+        tb_check(ecc_word_syndrome(ecc_read_data(lines[i], found_way), bad_word[i]) == '0,
+                 $sformatf("%s: the failed word is still in the array after the refetch", what));
+      end
     end
   endtask

@@ -1,0 +1,60 @@
+// Double-bit data error in an L2-dirty victim: not written, lost-line list, reads refused
+
+  task automatic test_evict_double_dirty();
+    localparam int unsigned ROUNDS = 4;
+    localparam int unsigned WAY = 3;
+    addr_t line;
+    int core;
+    int way;
+    int found_way;
+    int unsigned word;
+    int unsigned writes_before;
+    tag_entry_t entry;
+    string what;
+
+    @(posedge clk);
+    ecc_start();
+    set_backpressure(1);
+
+    for (int round = 0; round < ROUNDS; round++) begin
+      core = round % NUM_CORES;
+      line = set_line(round, 52 + round / NUM_BANKS, 32'h2_C000 + round);
+      what = $sformatf("round %0d: line %08h", round, line);
+      u_apb.write(ECC_IRQ_ENABLE, (round % 2 == 0) ? 32'h2 : 32'h0);
+      ecc_place(core, line, WAY, 1'b1);
+      wait_quiet();
+      way = ecc_resident(line, 1'b1, "L2-dirty");
+      if (way != WAY) tb_error($sformatf("%s: placed in way %0d, not %0d", what, way, WAY));
+      if (way < 0) continue;
+      errlog_clear();
+      double_plant(line, way, round, word);
+      what = $sformatf("%s word %0d", what, word);
+      $display("%s", what);
+
+      // The eviction finds the error and must not write the line
+      writes_before = mem_writes(line);
+      ecc_evict(core, line, way, 32'h2_C100 + round, what);
+      tb_check(mem_writes(line) == writes_before, $sformatf(
+               "%s: the failed line was written to memory", what));
+      tb_check(!l2_lookup(line, entry, found_way), $sformatf("%s: the line is still in way %0d",
+                                                             what, found_way));
+      errlog_expect(CLASS_DOUBLE_DIRTY, ARRAY_DATA, line, way, 1'b1, what);
+      irq_expect(IRQ_UNCORRECTABLE, 1'b1, what);
+      lost_expect(line, 1'b1, what);
+
+      set_allow_errors(1'b1);
+      ecc_expect_slverr(l1_request((core + 1) % NUM_CORES, REQ_LOAD, line),
+                        {what, ", ReadShared of the lost line"});
+      begin
+        fl2_tb_req req;
+        req = l1_request(core, REQ_READ_NOSNOOP, line);
+        ecc_expect_slverr(req, {what, ", ReadNoSnoop of the lost line"});
+      end
+      wait_quiet();
+      set_allow_errors(1'b0);
+      lost_clear(line, what);
+      ecc_load((core + 1) % NUM_CORES, line, {what, ", ReadShared after LOST_CLEAR"});
+    end
+    u_apb.write(ECC_IRQ_ENABLE, 32'h0);
+    errlog_clear();
+  endtask
