@@ -115,11 +115,13 @@ already handled, not built yet or still open.
      - Correction writes are second passes under an MSHR. A merge never
        re-encodes a failed word. It fails with SLVERR on an L2-dirty line
        and refetches a clean one before merging.
-     - Scrubber: not built. Partial write: SLVERR without re-encoding is
-       built, the refetch of a clean line is not built,
-       ``test_partial_write_ecc`` pending. The same refetch on a read is
-       tested by ``test_ecc_double_clean_data``, which fails today and is
-       listed as a known issue.
+     - Scrubber: not built, ``test_scrub_vs_writeback`` fails until it is
+       and is listed as a known issue. Partial write: SLVERR without
+       re-encoding is built, the refetch of a clean line is not built, and
+       ``test_partial_write_ecc`` covers both and is listed as a known issue
+       until the refetch and the error log are built. The same refetch on a
+       read is tested by ``test_ecc_double_clean_data``, which fails today
+       and is listed as a known issue.
    * - A9
      - A retirement or set/way clean written in the first cycle after reset
        walked tag rows not yet initialised, wrote random data to random
@@ -179,7 +181,8 @@ already handled, not built yet or still open.
        as fatal with set and way, asking software for a reset, and B5 adds
        containment until then.
      - Failed set: ``test_tag_double_dirty``. Log and fatal interrupt:
-       not built, ``test_tag_double_bit`` pending.
+       not built, ``test_tag_double_bit`` is listed as a known issue until
+       they are.
    * - B1
      - A WriteClean merged into an MSHR removed the writer from the
        holders, but the writer still held the line SharedClean. A later
