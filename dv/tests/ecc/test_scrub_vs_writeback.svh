@@ -56,6 +56,7 @@
     limit = 2 * SETS_PER_BANK * NUM_WAYS * INTERVAL + 2000;
     issued = 0;
     raced = 0;
+    foreach (lines[i]) if (ways[i] < 0) issued++;
     while (issued < LINES && tb_cycle - start < limit) begin
       ecc_wait_idle(1);
       for (int b = 0; b < NUM_BANKS; b++) begin
@@ -81,7 +82,6 @@
           if (ecc_word_syndrome(ecc_read_data(lines[i], ways[i]), words[i]) != '0) raced++;
         end
       end
-      foreach (lines[i]) if (ways[i] < 0 && reqs[i] == null) issued++;
     end
     tb_check(issued == LINES, $sformatf("the scrubber reached %0d of %0d lines in %0d cycles",
                                         issued, LINES, tb_cycle - start));

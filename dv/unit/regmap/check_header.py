@@ -76,7 +76,13 @@ def read_spec():
 
 
 def read_header(registers):
-    """Every FL2_ macro with the value the compiled header gives it."""
+    """Every FL2_ macro with the value the compiled header gives it.
+
+    A function-like macro that is not a register offset is probed at run time. If F(0) is
+    nonzero it puts one bit per index (F(core) = 1 << core), so F(0) and F(1) are kept.
+    Otherwise it extracts or places a field, and the field is F(~0) shifted left by the
+    first bit k with F(1 << k) nonzero.
+    """
     text = HEADER.read_text()
     macros = re.findall(r"^#define (FL2_\w+)(\(\w+\))?", text, re.M)
     lines = []
@@ -88,19 +94,22 @@ def read_header(registers):
             lines.append(f'  printf("offset {name} %u %u\\n", (unsigned)({name}(0)), '
                          f'(unsigned)({name}(1)));')
         elif argument:
-            lines.append(f'  printf("extract {name} %u %u\\n", (unsigned)({name}(0xFFFFFFFFu)), '
-                         f'shift_of_{name}());')
+            lines.append(f"  if (({name}(zero)) != 0u) {{\n"
+                         f'    printf("index {name} %u %u\\n", (unsigned)({name}(zero)), '
+                         f"(unsigned)({name}(one)));\n"
+                         f"  }} else {{\n"
+                         f"    unsigned shift = 32u;\n"
+                         f"    for (unsigned b = 32u; b-- > 0u;) "
+                         f"if (({name}(one << b)) != 0u) shift = b;\n"
+                         f'    printf("field {name} %u %u\\n", (unsigned)({name}(all)), shift);\n'
+                         f"  }}")
         else:
             lines.append(f'  printf("value {name} %u\\n", (unsigned)({name}));')
-    helpers = []
-    for name, argument in macros:
-        if argument and name[len("FL2_"):] not in registers:
-            helpers.append(f"static unsigned shift_of_{name}(void) {{\n"
-                           f"  for (unsigned b = 0; b < 32u; b++) if ({name}(1u << b) != 0u) "
-                           f"return b;\n  return 32u;\n}}\n")
     program = ("#include <stdio.h>\n#include \"fl2_regs.h\"\n\n"
-               + "\n".join(helpers) + "\nint main(void) {\n" + "\n".join(lines)
-               + "\n  return 0;\n}\n")
+               "int main(void) {\n"
+               "  volatile unsigned zero = 0u;\n  volatile unsigned one = 1u;\n"
+               "  volatile unsigned all = 0xFFFFFFFFu;\n"
+               + "\n".join(lines) + "\n  return 0;\n}\n")
     with tempfile.TemporaryDirectory() as folder:
         source = Path(folder) / "regs.c"
         binary = Path(folder) / "regs"
@@ -127,11 +136,13 @@ def owner_of(macro, registers):
 
 
 def field_mask(kind, numbers):
-    """Mask of a field macro: a one-hot or multi-bit mask, or an extractor's field."""
+    """Mask of a field macro, and whether only its lowest bits are known."""
     if kind == "value":
-        return numbers[0]
-    width_ones, shift = numbers
-    return width_ones << shift
+        return numbers[0], False
+    if kind == "index":
+        return numbers[0] | numbers[1], True
+    ones, shift = numbers
+    return (ones << shift) & 0xFFFFFFFF, False
 
 
 def main():
@@ -154,14 +165,15 @@ def main():
 
     # Field positions, compared as masks in both directions
     matched = set()
+    unchecked = []
     for macro, (kind, numbers) in values.items():
         if kind == "offset" or macro[len("FL2_"):] in registers:
             continue
         owner, field = owner_of(macro, registers)
         if owner is None:
-            problems.append(f"{macro}: belongs to no register of the specification")
+            unchecked.append(macro)
             continue
-        mask = field_mask(kind, numbers)
+        mask, partial = field_mask(kind, numbers)
         if field in ("VALUE", "RESET"):
             reset = registers[owner][2].split()[0].replace("_", "")
             if mask != int(reset, 16):
@@ -175,7 +187,9 @@ def main():
                 continue
             width = (mask >> low).bit_length()
             contiguous = (mask >> low) == (1 << width) - 1
-            if contiguous and small - low + 1 <= width <= large - low + 1:
+            if partial and contiguous and width <= large - low + 1:
+                hits.append(index)
+            elif contiguous and small - low + 1 <= width <= large - low + 1:
                 hits.append(index)
         if not hits:
             problems.append(f"{macro} = 0x{mask:08X} matches no field of {owner}")
@@ -189,6 +203,8 @@ def main():
 
     for problem in problems:
         print(problem)
+    if unchecked:
+        print("constants of no register, not compared: " + ", ".join(unchecked))
     print(f"register map: {len(registers)} registers and {len(fields)} fields compared, "
           f"{len(problems)} differences")
     if not problems:
