@@ -310,9 +310,16 @@ The directory rules the bank settled on are these:
 * A WriteBack or WriteClean from a core that is not the recorded owner when
   it reaches P1 is answered OKAY and changes nothing. A write from the owner
   is taken while its line is being snooped.
+* CleanShared snoops leave the owner in place when it keeps a copy, even if
+  it passed dirty data with PassDirty = 1, because ACE lets it keep the line
+  UniqueClean. The L2 copy takes the data, goes to memory and ends clean, and
+  the next read by another core snoops the owner again.
 * When merged writes and snoop data meet, the later arrival wins. Bytes
   written after the last answer with data override it, and an answer with
-  data that arrives after a write replaces it.
+  data that arrives after a write replaces it. This matches the order at the
+  core, because the snoop port hands a CR to its bank in the cycle after the
+  handshake and the bank always takes it, while a write the core issues
+  after its CR needs AW, four W beats and P0 to P2 before it can merge.
 
 The snoop engine of a bank gives each MSHR that needs snoops a target mask
 when it is allocated and feeds one request register per core round-robin from
@@ -480,13 +487,12 @@ Every counterexample they found is a directed test input in
 
 The models found two faults in the plan. First, a core that answers a
 CleanShared snoop with dirty data may keep the line UniqueClean, store to it
-and write it back. If that WriteBack merges before the late snoop data
-arrives, the old snoop data must not overwrite it, so snoop data from a core
-whose write merged after the snoop was sent is dropped, while data that
-arrives after a write that merged before the snoop left the snoop port is
-newer and is kept. The RTL today lets the later arrival win, which matters
-only for an L1 that keeps the line unique after passing dirty data, and the
-interface specification forbids that for now. Second, a request that meets
+and write it back. If that WriteBack merged before the bank took the CR, the
+older snoop data would overwrite it. The RTL cannot get there, because the
+CR reaches the bank long before a write issued after it can merge, and the
+directory model now has the same ordering, so the later arrival at the bank
+wins in both. The owner also has to stay owner after such a snoop, or the
+store after it goes unseen by the directory. Second, a request that meets
 the victim line of an MSHR waits for the next release in its set without a
 line reservation, because a reservation on the victim line would be held for
 a core that never asks for it. The RTL already does this.

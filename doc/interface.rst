@@ -650,7 +650,8 @@ with ``ace_rlast`` high and ``ace_rdata`` zero.
    * - CleanShared
      - CleanShared to every holder
      - An L2-dirty line is written to memory and is clean afterwards.
-       Holders unchanged. A miss allocates nothing.
+       Holders and owner unchanged, except that a core answering
+       IsShared = 0 is removed. A miss allocates nothing.
      - One beat, 00, sent once memory holds the latest data
    * - CleanInvalid
      - CleanInvalid to every holder
@@ -714,9 +715,22 @@ makes the line L2-dirty when the response has PassDirty = 1. When a merged
 write and snoop data meet in one transaction, the later arrival at the bank
 wins. The bytes of a write that merges after the last answer with data
 override that data, and an answer with data that arrives after a merged write
-replaces the whole line. A response with
-IsShared = 0 or PassDirty = 1 clears the owner, and IsShared = 0 also clears
-the core from the holders. A response with IsShared = 1 and DataTransfer = 0
+replaces the whole line. The bank always takes a CR before any write that
+its core presents on AW after giving that CR, so snoop data never overwrites
+a later store of the same core.
+
+A response with IsShared = 0 removes the core from the holders and from the
+owner. PassDirty = 1 also clears the owner, except in answer to a CleanShared
+snoop. ACE lets the owner keep the line UniqueClean after passing its dirty
+data to a CleanShared snoop, so that owner stays owner and a later read by
+another core snoops it. For example, core 0 holds X UniqueDirty and core 1
+sends CleanShared X. Core 0 answers IsShared = 1, DataTransfer = 1 and
+PassDirty = 1 and keeps X UniqueClean. The bank writes the data to memory,
+answers core 1, and keeps core 0 as holder and owner of X, which is now
+clean in the L2. If core 0 then stores to X, a ReadShared X from core 1
+snoops core 0 and returns the stored value.
+
+A response with IsShared = 1 and DataTransfer = 0
 from the owner means one of two things. If that core has a WriteBack or
 WriteClean to the line presented on AW or buffered in the block and not yet
 applied, the transaction waits for that write and takes its data. Otherwise
@@ -849,10 +863,6 @@ The block relies on the following from each L1, in addition to the ACE rules.
   data travels with the write. What counts is the cycle of the CR, so an L1
   may start such a write while a snoop waits for its answer. A write-back that the L1 has not yet presented on AW must be
   cancelled or answered with the data, as the line is still in its cache.
-* A core that passes dirty data (PassDirty = 1) in answer to a CleanShared
-  snoop keeps at most a SharedClean copy. The block stops treating it as the
-  owner, so a UniqueClean copy kept there could later be written without a
-  snoop.
 * The Error bit of CRRESP is zero. The block does not use it.
 * The L1 answers every snoop without waiting for any of its own outstanding
   transactions.
@@ -941,6 +951,13 @@ line ahead of it.
    * - WriteBack or WriteClean merges into a CleanShared of the line
      - The write is kept in the L2 and the line stays L2-dirty (see the
        notes on the outcome table)
+   * - CleanShared snoop meets an owner holding the line dirty, which passes
+       the data, keeps the line UniqueClean, stores and writes it back
+       before the CleanShared is answered
+     - The L2 ends with the written value, which the snoop data never
+       overwrites. If the write merged before the copy for memory was taken,
+       memory gets the written value too, and otherwise the line stays
+       L2-dirty. The WriteBack removes the writer from holders and owner.
    * - Request to a line that is being evicted
      - The request waits until the eviction has ended, then misses and
        refetches the line. Its memory read waits for the B of the

@@ -33,10 +33,13 @@ type
   end;
 
   -- one transaction of one core on one line, from L1 issue to RACK or WACK
+  -- afterAnswer marks a write issued while the bank has not yet taken the
+  -- core's answer to a snoop of the line
   Port: record
     op: Op;
     stage: Stage;
     data: Value;
+    afterAnswer: boolean;
   end;
 
   Snoop: record
@@ -65,7 +68,6 @@ type
     snooped: array [Core] of boolean;
     pending: array [Core] of boolean;
     waitWrite: array [Core] of boolean;
-    staleSnoop: array [Core] of boolean;
     miss: boolean;
     victim: boolean;
     fill: FillStage;
@@ -311,7 +313,6 @@ begin
     txn[l].snooped[d] := false;
     txn[l].pending[d] := false;
     txn[l].waitWrite[d] := false;
-    txn[l].staleSnoop[d] := false;
   endfor;
 end;
 
@@ -447,14 +448,6 @@ begin
   endif;
   l2.data := port[c][l].data;
   l2.dirty := true;
-
-  -- An L1 that answered with data before it issued this write sends older
-  -- data than the write, so that snoop data must be dropped when it arrives.
-  if !isundefined(snoop[c][l].kind) then
-    if snoop[c][l].stage = Answered then
-      txn[l].staleSnoop[c] := true;
-    endif;
-  endif;
   txn[l].waitWrite[c] := false;
   if op = WriteBack then
     RemoveHolder(c);
@@ -560,7 +553,8 @@ begin
     error "WasUnique from a core the directory does not list as owner";
   endif;
 
-  if snoop[c][l].dataTransfer & !txn[l].staleSnoop[c] then
+  -- Snoop data and merged writes are applied in the order they reach the bank
+  if snoop[c][l].dataTransfer then
     l2.data := snoop[c][l].data;
     if snoop[c][l].passDirty then
       l2.dirty := true;
@@ -591,6 +585,9 @@ begin
     txn[l].waitWrite[c] := true;
   endif;
 
+  if !Idle(c, l) then
+    port[c][l].afterAnswer := false;
+  endif;
   undefine snoop[c][l];
 end;
 
@@ -726,6 +723,15 @@ begin
   return !isundefined(snoop[c][l].kind) & snoop[c][l].stage = Answered;
 end;
 
+-- The snoop port hands a CR to its bank in the cycle after the handshake and
+-- the bank always takes it, while a write needs AW, four W beats and three
+-- pipeline stages to merge. So a CR reaches the bank ahead of any write its
+-- core issues after giving it.
+function BankTakes(c: Core; l: Line): boolean;
+begin
+  return AtIngress(c, l) & !(port[c][l].afterAnswer & SnoopAnswered(c, l));
+end;
+
 function CanComplete(l: Line): boolean;
 begin
   return Busy(l) & txn[l].kind = Request & Ready(l);
@@ -768,7 +774,7 @@ end;
 function Progress(): boolean;
 begin
   return (exists c: Core do exists l: Line do
-            TakesResponse(c, l) | AckPending(c, l) | AtIngress(c, l)
+            TakesResponse(c, l) | AckPending(c, l) | BankTakes(c, l)
             | CanWake(c, l) | SnoopAnswered(c, l)
             | (SnoopDeliverable(c, l)
                & exists choice: Choice do ChoiceAllowed(c, l, choice) endexists)
@@ -864,6 +870,7 @@ ruleset c: Core; l: Line do
     begin
       port[c][l].op := op;
       port[c][l].stage := Ingress;
+      port[c][l].afterAnswer := IsWrite(op) & SnoopAnswered(c, l);
       switch op
       case WriteBack:
         port[c][l].data := cache[c][l].data;
@@ -895,7 +902,7 @@ ruleset c: Core; l: Line do
 -- Block rules
 
   rule "bank takes request"
-    AtIngress(c, l)
+    BankTakes(c, l)
   ==>
   begin
     BankRequest(c, l);

@@ -33,6 +33,7 @@ module fl2_dir
   core_mask_t others;
   core_mask_t owner_mask;
   core_mask_t dropped;
+  core_mask_t owner_lost;
   logic owner_other;
 
   assign self = core_mask_t'(1) << requester;
@@ -95,15 +96,17 @@ module fl2_dir
     endcase
   end
 
-  // End of a snooping transaction. Snooped cores that answered IsShared=0 are gone,
-  // and an owner that answered IsShared=0 or PassDirty=1 is no longer owner.
+  // End of a snooping transaction. Cores that answered IsShared=0 are gone, and an owner
+  // that passed dirty data stops being owner. A CleanShared snoop is the exception,
+  // because ACE lets the owner keep the line UniqueClean after passing its dirty data.
   assign dropped = snooped & ~kept;
+  assign owner_lost = (op == OP_CLEAN_SHARED) ? dropped : (dropped | passed_dirty);
 
   always_comb begin
     snooped_entry = entry;
     snooped_entry.dirty = entry.dirty || (|passed_dirty);
     snooped_entry.holders = entry.holders & ~dropped;
-    if (entry.owner_valid && (owner_mask & (dropped | passed_dirty)) != '0) begin
+    if (entry.owner_valid && (owner_mask & owner_lost) != '0) begin
       snooped_entry.owner_valid = 1'b0;
     end
     unique case (op)
