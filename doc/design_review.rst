@@ -1,11 +1,12 @@
 Faridabad-L2 design review
-==========================
-
+===================
 The architecture was reviewed before any RTL was written, by reviewers who
 had only the requirements and the plan and who reported only faults they
 could show with a concrete case. Rows A1 to A15 come from that review. A
 second review of the amended plan, worked on paper with nothing run, gave
-rows B1 to B6. Every fix below is part of the current architecture, and two
+rows B1 to B6. Row C1 comes from a later read of the landed block against
+ACE and the interface specification, and C3 from a bank unit random test run
+while C1 was fixed. Every fix below is part of the current architecture, and two
 of them (B2 and B5) replace parts of earlier fixes (A3 and A15). Some of the
 fixes belong to features that are not built yet, and the last column says
 which.
@@ -316,3 +317,31 @@ already handled, not built yet or still open.
      - ``test_reserved_set_wait`` on both builds. A miss is not woken by
        the failed fill and waits for the slow one, listed in
        ``dv/known_issues.txt``.
+=======
+   * - C1
+     - Core 0 holds X UniqueDirty and core 1 sends CleanShared X. Core 0
+       answers DataTransfer, PassDirty and IsShared and keeps X
+       UniqueClean, as ACE allows. The block recorded core 0 as a plain
+       sharer, core 0 stored to X silently, and core 1's ReadShared X was
+       then served from the L2 without a snoop and returned stale data.
+     - Data corruption
+     - After a CleanShared snoop an owner that keeps a copy stays owner, and
+       the L2 copy is clean once memory has the data. The specification no
+       longer asks the L1 to keep at most SharedClean. The directory model
+       lets the L1 keep UniqueClean and orders a CR ahead of any write its
+       core issues after it, as the RTL does.
+     - Bank unit ``clean_shared_owner`` and the L1 choice in the bank unit
+       random tests, ``make model`` (directory model). Top-level test
+       pending.
+   * - C3
+     - Core 3's partial WriteBack of X merged into the MSHR of X and waited
+       for its second pass. Meanwhile a write of core 3 to another line
+       merged, and core 3 answered the MSHR's snoop of X with IsShared and
+       no data while the ingress still listed the WriteBack of X. The snoop
+       engine kept one merged-write record per core, which now named the
+       other line, so it waited for a write of X that had already merged,
+       and X hung.
+     - Hang
+     - The snoop engine keeps the last merged write and the partial write in
+       its second pass by MSHR and core.
+     - Bank unit ``random`` seed 9 (large build), which hung before the fix

@@ -21,6 +21,8 @@ module fl2_bank_sva
     input logic [NUM_CORES-1:0] snp_req_valid,
     input logic [NUM_CORES-1:0] snp_req_ready,
     input snp_req_t [NUM_CORES-1:0] snp_req,
+    input logic [NUM_CORES-1:0] snp_cr_valid,
+    input logic [NUM_CORES-1:0] snp_cr_ready,
 
     // Memory
     input logic ar_valid,
@@ -109,6 +111,12 @@ module fl2_bank_sva
   assert property ((ar_valid || aw_valid) |-> init_done)
   else $error("memory request before initialisation ended");
 
+  // Snoop data and merged writes take effect in the order the bank sees them. That is
+  // the order at the core only while every CR is taken in the cycle it is offered,
+  // because a write issued after the CR needs AW, four W beats and P0 to P2 to merge.
+  assert property (snp_cr_valid == (snp_cr_valid & snp_cr_ready))
+  else $error("bank held back a CR");
+
 endmodule
 
 bind fl2_bank fl2_bank_sva u_bank_sva (
@@ -127,6 +135,8 @@ bind fl2_bank fl2_bank_sva u_bank_sva (
     .snp_req_valid(snp.req_valid),
     .snp_req_ready(snp.req_ready),
     .snp_req(snp.req),
+    .snp_cr_valid(snp.cr_valid),
+    .snp_cr_ready(snp.cr_ready),
     .ar_valid(mem.ar_valid),
     .ar_ready(mem.ar_ready),
     .ar_id(mem.ar_id),

@@ -56,9 +56,12 @@ module fl2_snoop_engine
   core_mask_t transfer[NUM_MSHRS];
   core_mask_t cd_done[NUM_MSHRS];
   core_mask_t awaited[NUM_MSHRS];
-  logic [NUM_CORES-1:0] wrote_last;
-  logic [NUM_CORES-1:0] merging;
-  mshr_idx_t wrote_mshr[NUM_CORES];
+  logic last_valid;
+  mshr_idx_t last_mshr;
+  core_idx_t last_port;
+  logic merge_valid;
+  mshr_idx_t merge_mshr;
+  core_idx_t merge_port;
   logic line_data[NUM_MSHRS];
 
   logic ready_q;
@@ -208,11 +211,14 @@ module fl2_snoop_engine
 
   // The ingress drops a write from its pending list in the cycle after our RSP_DONE, so
   // write_pending in a CR of the merge cycle or the next one, or of any cycle while a
-  // partial write waits for its second pass, still names the merged write and is ignored. A later write of the same core cannot be pending before the cycle
-  // after that, because the core first has to see the B of the earlier one.
+  // partial write waits for its second pass, still names the merged write and is
+  // ignored. A window belongs to one MSHR and core, because the core may merge a write
+  // of another line meanwhile. P2 sends one command a cycle and the staging register
+  // holds one partial write, so one register of each kind is enough.
 
   function automatic logic recent_write(mshr_idx_t m, core_idx_t c);
-    return ((wrote_last[c] || merging[c]) && wrote_mshr[c] == m)
+    return (last_valid && last_mshr == m && last_port == c)
+        || (merge_valid && merge_mshr == m && merge_port == c)
         || ((cmd_wrote || cmd == MCMD_MERGE_DONE) && cmd_idx == m && cmd_port == c);
   endfunction
 
@@ -238,23 +244,25 @@ module fl2_snoop_engine
       for (int unsigned c = 0; c < NUM_CORES; c++) begin
         cd_beat[c] <= '0;
       end
-      cd_pointer <= '0;
-      wrote_last <= '0;
-      merging <= '0;
-      for (int unsigned c = 0; c < NUM_CORES; c++) begin
-        wrote_mshr[c] <= '0;
-      end
+      cd_pointer  <= '0;
+      last_valid  <= 1'b0;
+      last_mshr   <= '0;
+      last_port   <= '0;
+      merge_valid <= 1'b0;
+      merge_mshr  <= '0;
+      merge_port  <= '0;
     end else begin
       // A partial write is answered only after its second pass, which starts the window
-      wrote_last <= (cmd == MCMD_WROTE || (cmd == MCMD_MERGE_DONE && merging[cmd_port]))
-          ? cmd_port_mask : '0;
+      last_valid <= cmd == MCMD_WROTE || (cmd == MCMD_MERGE_DONE && merge_valid
+          && merge_mshr == cmd_idx && merge_port == cmd_port);
+      last_mshr <= cmd_idx;
+      last_port <= cmd_port;
       if (cmd == MCMD_MERGE_START) begin
-        merging[cmd_port] <= 1'b1;
+        merge_valid <= 1'b1;
+        merge_mshr  <= cmd_idx;
+        merge_port  <= cmd_port;
       end else if (cmd == MCMD_MERGE_DONE) begin
-        merging[cmd_port] <= 1'b0;
-      end
-      if (cmd_wrote) begin
-        wrote_mshr[cmd_port] <= cmd_idx;
+        merge_valid <= 1'b0;
       end
       // Issued requests
       for (int unsigned c = 0; c < NUM_CORES; c++) begin

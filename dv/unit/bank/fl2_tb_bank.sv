@@ -546,6 +546,154 @@ module fl2_tb_bank;
     evict_crossed(line_at(12'h1C3, 35), line_at(12'h1C4, 35), 10, OP_WRITE_BACK);
   endtask
 
+  // A CleanShared snoop may leave the dirty owner UniqueClean, and it stays owner
+  task automatic test_clean_shared_owner();
+    line_addr_t line;
+    line_addr_t raced;
+    tag_entry_t entry;
+    int id;
+    int clean;
+    int snoop;
+    int write_back;
+    int unsigned waited;
+    line = line_at(12'h1E1, 41);
+    raced = line_at(12'h1E2, 43);
+    model.clean_keep_unique_pct = 100;
+
+    run(0, OP_READ_UNIQUE, line, id);
+    run_store(0, line);
+    run(1, OP_CLEAN_SHARED, line, clean);
+    snoop = last_snoop(0, line);
+    expect_true(snoop >= 0 && model.snoop_log[snoop].snoop == ACSNOOP_CLEAN_SHARED &&
+                    model.snoop_log[snoop].resp[CR_PASS_DIRTY] &&
+                    model.snoop_log[snoop].resp[CR_IS_SHARED],
+                "owner did not pass its dirty data and keep the line");
+    expect_true(model.l1_state(0, line) == L1_UC, "owner should hold the line UniqueClean");
+    entry = model.tag_entry(line);
+    expect_true(entry.owner_valid && entry.owner == 0 && entry.holders[0],
+                "core 0 is no longer owner after the CleanShared");
+    expect_true(!entry.dirty, "line not clean in the L2 after the CleanShared");
+    expect_true(memory_read(line) == model.shadow_value(line),
+                "memory does not hold the passed data");
+
+    // A silent store, then a read from the other core has to snoop the owner
+    run_store(0, line);
+    run(1, OP_READ_SHARED, line, id);
+    expect_true(snoops_to(0, line, ACSNOOP_READ_SHARED) == 1,
+                "read after the silent store did not snoop the owner");
+
+    // The owner stores and writes back while the CleanShared waits for memory
+    run(0, OP_READ_UNIQUE, raced, id);
+    run_store(0, raced);
+    u_mem.w_ready_pct = 5;
+    u_mem.latency_min = 60;
+    u_mem.latency_max = 60;
+    clean = model.issue(1, OP_CLEAN_SHARED, raced);
+    waited = 0;
+    while (model.l1_state(0, raced) != L1_UC && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    expect_true(model.l1_state(0, raced) == L1_UC, "owner did not keep the raced line");
+    run_store(0, raced);
+    write_back = model.issue_write_back(0, raced, OP_WRITE_BACK, 0);
+    wait_done(write_back);
+    expect_true(model.requests[clean].phase != REQ_DONE,
+                "the WriteBack did not meet the open CleanShared");
+    wait_done(clean);
+    u_mem.w_ready_pct = 80;
+    u_mem.latency_min = 20;
+    drain();
+    entry = model.tag_entry(raced);
+    expect_true(!entry.owner_valid && !entry.holders[0], "the WriteBack must end the ownership");
+    expect_true(model.read_data_row(model.line_set(raced), model.find_way(raced)
+                ) == model.shadow_value(raced), "the L2 lost the store written back");
+    run(1, OP_READ_SHARED, raced, id);
+    model.clean_keep_unique_pct = 50;
+  endtask
+
+  // Misses that find every allowed way of their set held or reserved wait, and any
+  // release in the set wakes them
+  task automatic test_way_wait();
+    way_mask_t [NUM_CORES-1:0] masks;
+    line_addr_t held;
+    line_addr_t failing;
+    line_addr_t waiting;
+    line_addr_t first;
+    line_addr_t second;
+    line_addr_t third;
+    int id;
+    int holder;
+    int failed;
+    int waiter;
+    int reader;
+    int upgrade;
+    int filler;
+    int last;
+    int held_way;
+    held = line_at(12'h1F1, 45);
+    failing = line_at(12'h1F2, 45);
+    waiting = line_at(12'h1F3, 45);
+    masks = all_ways();
+    masks[0] = one_way(4) | one_way(5);
+    commit(masks);
+
+    // A snooping hit holds one way and a fill that will fail holds the other
+    run(0, OP_READ_SHARED, held, id);
+    held_way = model.find_way(held);
+    model.snoop_delay_min[0] = 400;
+    model.snoop_delay_max[0] = 400;
+    holder = model.issue(1, OP_READ_UNIQUE, held);
+    wait_snoop(0, held);
+    u_mem.latency_min = 40;
+    u_mem.latency_max = 40;
+    u_mem.forced_errors[failing] = 1;
+    failed = model.issue(0, OP_READ_SHARED, failing);
+    wait_granted(failed);
+    cycles(3);
+    waiter = model.issue(0, OP_READ_SHARED, waiting);
+    wait_done(failed);
+    wait_done(waiter);
+    expect_true(model.requests[failed].error, "failed fill answered without SLVERR");
+    expect_true(!model.requests[waiter].error, "miss waiting for a way failed");
+    expect_true(model.requests[waiter].nacks >= 1, "miss with no free way was not NACKed");
+    expect_true(model.requests[holder].phase != REQ_DONE,
+                "the failed fill did not wake the waiting miss before the snooping hit ended");
+    expect_true(model.find_way(waiting) >= 0 && model.find_way(waiting) != held_way,
+                "waiting miss did not take the released way");
+    model.snoop_delay_min[0] = 0;
+    model.snoop_delay_max[0] = 12;
+    wait_done(holder);
+    drain();
+
+    // Two fills outstanding, one of them kept reserved for a woken waiter
+    first = line_at(12'h201, 47);
+    second = line_at(12'h202, 47);
+    third = line_at(12'h203, 47);
+    u_mem.latency_min = 60;
+    u_mem.latency_max = 60;
+    reader = model.issue(0, OP_READ_SHARED, first);
+    wait_granted(reader);
+    cycles(3);
+    upgrade = model.issue(1, OP_READ_UNIQUE, first);
+    filler = model.issue(0, OP_READ_SHARED, second);
+    wait_granted(filler);
+    cycles(3);
+    last = model.issue(0, OP_READ_SHARED, third);
+    wait_done(reader);
+    wait_done(upgrade);
+    wait_done(filler);
+    wait_done(last);
+    u_mem.latency_min = 20;
+    drain();
+    expect_true(!model.requests[last].error, "miss waiting for a reserved way failed");
+    expect_true(model.requests[last].nacks >= 1, "miss with every way reserved was not NACKed");
+    expect_true(model.requests[upgrade].nacks >= 1, "ReadUnique did not wait for the fill");
+    expect_true(count_of(model.ar_count, first) == 1,
+                "the woken waiter's line was evicted before it came back");
+    commit(all_ways());
+  endtask
+
   // CleanShared and CleanInvalid that miss while the line's write-back is still on its way
   // to memory must wait for its B
   task automatic clean_behind_write_back(line_addr_t victim, line_addr_t miss, int unsigned way,
@@ -920,6 +1068,8 @@ module fl2_tb_bank;
       "clean_unique_lost": test_clean_unique_lost();
       "fill_error": test_fill_error();
       "commit_victim": test_commit_victim();
+      "clean_shared_owner": test_clean_shared_owner();
+      "way_wait": test_way_wait();
       "throughput": test_throughput();
       "random": test_random();
       "random_narrow": test_random_narrow();
@@ -930,9 +1080,10 @@ module fl2_tb_bank;
 
     drain();
     model.final_check();
-    $display("STATS grants=%0d nacks=%0d wakes=%0d spurious_wakes=%0d discards=%0d crossings=%0d",
-             model.grant_count, model.nack_count, model.wake_count, model.spurious_wakes,
-             model.discard_count, model.cross_count);
+    $display(
+        "STATS grants=%0d nacks=%0d wakes=%0d spurious_wakes=%0d discards=%0d crossings=%0d kept_unique=%0d",
+        model.grant_count, model.nack_count, model.wake_count, model.spurious_wakes,
+        model.discard_count, model.cross_count, model.keep_unique_count);
     if (error_count == 0) $display("TEST PASSED %s seed=%0d", test_name, seed);
     else $display("TEST FAILED %s seed=%0d errors=%0d", test_name, seed, error_count);
     $finish;

@@ -53,6 +53,7 @@ package fl2_tb_bank_model_pkg;
     int unsigned commit_delay_max = 3;
     int unsigned lost_copy_write_pct = 50;
     int unsigned retain_pct = 70;
+    int unsigned clean_keep_unique_pct = 50;
     int unsigned inclusion_every = 64;
     longint watchdog_cycles = 20000;
     int unsigned handshake_limit = 200;
@@ -140,6 +141,7 @@ package fl2_tb_bank_model_pkg;
     longint wake_count;
     longint discard_count;
     longint cross_count;
+    longint keep_unique_count;
 
     // What the ports drive in the next cycle
     logic [NUM_CORES-1:0] drive_req_valid;
@@ -1077,8 +1079,14 @@ package fl2_tb_bank_model_pkg;
               end else if (snoop.snoop == ACSNOOP_READ_SHARED && choice == 1) begin
                 resp[CR_PASS_DIRTY] = 1'b1;
                 l1_set_state(core, line, L1_I);
+              end else if (snoop.snoop == ACSNOOP_CLEAN_SHARED && entry.state == L1_UD &&
+                           rng.chance(clean_keep_unique_pct)) begin
+                // ACE lets a CleanShared leave the line UniqueClean, and the core stays owner
+                resp[CR_PASS_DIRTY] = 1'b1;
+                resp[CR_IS_SHARED]  = 1'b1;
+                l1_update(core, line, L1_UC, entry.data, '0);
+                keep_unique_count++;
               end else if (snoop.snoop != ACSNOOP_CLEAN_INVALID) begin
-                // A clean copy stays, shared, because PassDirty ends ownership
                 resp[CR_PASS_DIRTY] = 1'b1;
                 resp[CR_IS_SHARED]  = 1'b1;
                 l1_update(core, line, L1_SC, entry.data, '0);
