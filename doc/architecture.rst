@@ -379,9 +379,16 @@ miss reads the line from memory (write-allocate).
 
 Some NACKs carry no line reservation:
 
-* No allowed way in the set. The request waits on an MSHR that holds a way
-  in the set and is woken at every release. If there is no such MSHR, which
-  only an empty mask can cause, it is answered SLVERR.
+* No allowed way in the set. The request waits on the first MSHR that holds
+  a way in the set. When any MSHR of the set retires or gives up its
+  reservation, the bank wakes the way waiters of every other MSHR in that
+  set too, one MSHR per cycle in cycles with no other wake-up. A woken
+  request that still finds no way simply waits again. The ingress replays
+  every request of a woken port that was NACKed on the named MSHR, so a port
+  that also waits on that MSHR for its line (a line waiter, a merged reader
+  or the WriteNoSnoop it prepares the line for) is not woken early and
+  waits for the MSHR to end. A commit never leaves a core without a way, so
+  the MSHR always exists, and a bound assertion checks it.
 * Line being evicted. The request is woken when the eviction ends, then
   misses and refetches.
 * No free MSHR. The request is NACKed onto a busy MSHR. The last free MSHR is

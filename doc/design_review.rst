@@ -4,12 +4,12 @@ The architecture was reviewed before any RTL was written, by reviewers who
 had only the requirements and the plan and who reported only faults they
 could show with a concrete case. Rows A1 to A15 come from that review. A
 second review of the amended plan, worked on paper with nothing run, gave
-rows B1 to B6. Row C1 comes from a later read of the landed block against
-ACE and the interface specification, and C3 from a bank unit random test run
-while C1 was fixed. Every fix below is part of the current architecture, and two
-of them (B2 and B5) replace parts of earlier fixes (A3 and A15). Some of the
-fixes belong to features that are not built yet, and the last column says
-which.
+rows B1 to B6. Rows C1 and C2 come from a later read of the landed block
+against ACE and the interface specification, and C3 from a bank unit random
+test run while C1 was fixed. Every fix below is part of the current
+architecture, and two of them (B2 and B5) replace parts of earlier fixes (A3
+and A15). Some of the fixes belong to features that are not built yet, and
+the last column says which.
 
 Rows V1 to V6 come from a read of the verification of the landed block. They
 are weaknesses of the testbench, not faults of the design, and each names the
@@ -21,8 +21,10 @@ are in the lists under ``dv/tests`` (``case_`` tests replay the files in
 ``dv/tests/cases``), and bank unit tests are in ``dv/unit/bank``. The
 top-level tests named here were last run on the large build with the seeds of
 their lists and passed, except where the row says otherwise. The small build
-and the bank unit tests were not run for this table. The bank unit tests named
-here are not on that testbench's known-issues list. Of ``make model``, the
+and the bank unit tests were not run for this table, except for rows C1 to
+C3, whose bank unit tests were run on both builds with the seeds of the bank
+Makefile and passed. The bank unit tests named here are not on that
+testbench's known-issues list. Of ``make model``, the
 directory model was run and found no error, and the bank-pipeline model was
 not run for this table. Pending means the test is not written yet, and not
 built means the RTL does not have the feature yet. For the second review the column closes each case as fixed,
@@ -333,6 +335,20 @@ already handled, not built yet or still open.
      - Bank unit ``clean_shared_owner`` and the L1 choice in the bank unit
        random tests, ``make model`` (directory model). Top-level test
        pending.
+   * - C2
+     - Core 0 may use ways 4 and 5 of set s. A snooping hit holds way 4 and
+       a fill that will fail holds way 5, and core 0 misses again in s. The
+       miss waited only on the first of the two MSHRs, so the failed fill
+       did not wake it. A miss that found no MSHR in the set at all was
+       answered SLVERR, which the specification allows only for a failed
+       set.
+     - Hang or false error
+     - Such a miss is always NACKed onto an MSHR that holds a way in the
+       set, and every retirement or freed reservation in the set wakes the
+       way waiters of every MSHR in that set, except a port that also waits
+       on that MSHR for its line, which is woken when the MSHR ends. SLVERR
+       for lack of a way is left only to a failed set.
+     - Bank unit ``way_wait``, top-level test pending
    * - C3
      - Core 3's partial WriteBack of X merged into the MSHR of X and waited
        for its second pass. Meanwhile a write of core 3 to another line

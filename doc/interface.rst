@@ -765,9 +765,6 @@ addition, the following give SLVERR:
 * a request that misses in a set marked failed by a tag double-bit error
   (`Array errors`_), until the next reset, WriteBack, WriteClean, Evict,
   CleanShared and CleanInvalid included,
-* a miss in a set where the requester may use no way and no transaction
-  holds one, which only an empty allocation mask can cause (a commit never
-  accepts one),
 * the data-error cases of `Array errors`_.
 
 An SLVERR response never changes the directory. ``ace_rresp[3]`` (IsShared)
@@ -968,7 +965,9 @@ line ahead of it.
        L1 follows its obligation above.
    * - Misses to one set with no allowable way free
      - The request waits and is woken by any release of a reservation in
-       that set, a fill, a failed fill or an ended eviction alike
+       that set, a fill, a failed fill or an ended eviction alike. It is
+       never answered SLVERR for lack of a way. Only a failed set gives
+       SLVERR on a miss.
    * - Fill fails with a memory error while other requests wait for its way
      - Requester gets SLVERR, the way is released and the waiters retry
    * - Mask commit while an MSHR holds a victim the new mask forbids

@@ -501,15 +501,13 @@ module fl2_bank_decide
             end else if (wb_family || p1_op.op == OP_MAKE_INVALID) begin
               n_rsp_valid = 1'b1;
             end else if (!victim_ok) begin
+              // Every allowed way is held or reserved. A commit never leaves a core
+              // without a way, so some MSHR of the set holds one and will wake us.
               n_rsp_valid = 1'b1;
-              if (p1_cam.set_any) begin
-                n_rsp_kind = RSP_NACK;
-                n_rsp_mshr = p1_cam.set_idx;
-                n_mcmd.cmd = MCMD_WAIT_WAY;
-                n_mcmd.idx = p1_cam.set_idx;
-              end else begin
-                n_rsp_error = 1'b1;
-              end
+              n_rsp_kind  = RSP_NACK;
+              n_rsp_mshr  = p1_cam.set_idx;
+              n_mcmd.cmd  = MCMD_WAIT_WAY;
+              n_mcmd.idx  = p1_cam.set_idx;
             end else begin
               // Miss: reserve the victim way and start the eviction and the fill
               n_mcmd.cmd = MCMD_ALLOC;

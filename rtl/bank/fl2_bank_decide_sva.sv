@@ -14,7 +14,10 @@ module fl2_bank_decide_sva
     input logic info_miss,
     input logic info_drain,
     input way_idx_t info_way,
-    input way_idx_t hit_way
+    input way_idx_t hit_way,
+    input logic failed,
+    input logic victim_ok,
+    input logic set_any
 );
 
   default clocking cb @(posedge clk);
@@ -32,6 +35,11 @@ module fl2_bank_decide_sva
   assert property (p1_valid && !single_error && p1_pass == PASS_MERGE |-> hit)
   else $error("partial write merged into a line that is gone");
 
+  // A request with no free allowed way waits on an MSHR of its set, so one must exist
+  assert property (p1_valid && !single_error && p1_pass == PASS_PORT && !failed && !victim_ok
+                   |-> set_any)
+  else $error("no allowed way in the set and no MSHR holding one");
+
 endmodule
 
 bind fl2_bank_decide fl2_bank_decide_sva u_bank_decide_sva (
@@ -46,5 +54,8 @@ bind fl2_bank_decide fl2_bank_decide_sva u_bank_decide_sva (
     .info_miss(p1_info.miss),
     .info_drain(p1_info.drain),
     .info_way(p1_info.way),
-    .hit_way(hit_way)
+    .hit_way(hit_way),
+    .failed(failed),
+    .victim_ok(victim_ok),
+    .set_any(p1_cam.set_any)
 );

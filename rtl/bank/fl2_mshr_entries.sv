@@ -119,6 +119,7 @@ module fl2_mshr_entries
   core_mask_t reserved_ports[NUM_MSHRS];
   core_mask_t error_ports[NUM_MSHRS];
   core_mask_t way_waiters[NUM_MSHRS];
+  logic [NUM_MSHRS-1:0] way_wake_due;
 
   // Lookup
   always_comb begin
@@ -347,9 +348,49 @@ module fl2_mshr_entries
   assign release_left = reserved_ports[ci] & ~cmd_port;
 
   logic retire_now;
+  logic set_release;
 
   assign retire_now = cmd.cmd == MCMD_RETIRE
       || (cmd.cmd == MCMD_MERGE_DONE && stage_merge.standalone);
+
+  // A way waiter is recorded on one MSHR of its set, but any retirement or freed
+  // reservation in the set may be the release it needs. Such an event marks the way
+  // waiters of every other MSHR of the set, and they are woken one MSHR per cycle in
+  // cycles with no other wake-up. A woken request that still finds no way waits again.
+  // The ingress replays every request of a woken port NACKed on that MSHR, so a port
+  // that also waits there for the line itself is left to the MSHR's own wake-up.
+  assign set_release = retire_now
+      || (cmd.cmd == MCMD_RELEASE && state[ci] == M_RESERVED && release_left == '0);
+
+  set_idx_t release_set;
+  logic [NUM_MSHRS-1:0] release_mark;
+  core_mask_t due_ports[NUM_MSHRS];
+  logic due_any;
+  mshr_idx_t due_idx;
+
+  assign release_set = line_set(line[ci]);
+
+  always_comb begin
+    for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
+      release_mark[m] = set_release && mshr_idx_t'(m) != ci && state[m] != M_FREE
+          && way_waiters[m] != '0 && line_set(line[m]) == release_set;
+    end
+    due_any = 1'b0;
+    due_idx = '0;
+    for (int m = int'(NUM_MSHRS) - 1; m >= 0; m--) begin
+      due_ports[m] = way_waiters[m] & ~line_waiters[m] & ~merged_ports[m];
+      if (way_wake_due[m] && due_ports[m] != '0
+          && !(cmd.cmd != MCMD_NONE && ci == mshr_idx_t'(m))) begin
+        due_any = 1'b1;
+        due_idx = mshr_idx_t'(m);
+      end
+    end
+  end
+
+  logic due_wake;
+
+  // A tag-error repeat sends its own wake-up from P3 in the next cycle
+  assign due_wake = due_any && !retire_now && !(cmd.cmd inside {MCMD_RELEASE, MCMD_REPEAT});
 
   // Memory read issue
   logic [NUM_MSHRS-1:0] ar_want;
@@ -431,6 +472,7 @@ module fl2_mshr_entries
         error_ports[m] <= '0;
         way_waiters[m] <= '0;
       end
+      way_wake_due <= '0;
       running <= 1'b0;
       wake_valid <= 1'b0;
       wake <= '0;
@@ -480,6 +522,16 @@ module fl2_mshr_entries
           victim_sealed[m] <= 1'b1;
         end
       end
+      // Releases in a set and the way waiters they wake
+      way_wake_due <= way_wake_due | release_mark;
+      if (due_wake) begin
+        wake_valid <= 1'b1;
+        wake.ports <= due_ports[due_idx];
+        wake.mshr <= due_idx;
+        way_waiters[due_idx] <= way_waiters[due_idx] & ~due_ports[due_idx];
+        way_wake_due[due_idx] <= 1'b0;
+      end
+
       // Snoop data answered after a merged write is newer than that write
       for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
         if (snoop_cr_data[m]) begin
@@ -532,6 +584,7 @@ module fl2_mshr_entries
             line_waiters[ci] <= '0;
             reserved_ports[ci] <= '0;
             way_waiters[ci] <= '0;
+            way_wake_due[ci] <= 1'b0;
           end
         end
         MCMD_WAIT_LINE: begin
@@ -555,6 +608,7 @@ module fl2_mshr_entries
           reserved_ports[ci] <= release_left;
           error_ports[ci] <= error_ports[ci] & ~cmd_port;
           if (state[ci] == M_RESERVED && release_left == '0) begin
+            way_wake_due[ci] <= 1'b0;
             // Hand the line to the next waiter, or free it
             wake_valid <= (picked | way_waiters[ci]) != '0;
             wake.ports <= picked | way_waiters[ci];
@@ -598,6 +652,7 @@ module fl2_mshr_entries
       endcase
 
       if (retire_now) begin
+        way_wake_due[ci] <= 1'b0;
         pass_busy[ci] <= 1'b0;
         merge[ci] <= 1'b0;
         wake_valid <= retire_wake != '0;

@@ -32,3 +32,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/fl2_cfg_if.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/fl2_cfg_bus_if.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bank/fl2_bank.sv" -match "*_grant'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bank/fl2_bank_decide.sv" -match "*'p1_op'*"
+
+// The P1 decision waits on the first MSHR of the set without checking that there is
+// one, and only the bound checker reads set_any (bit 4 large, bit 3 small) to prove it
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bank/fl2_bank_decide.sv" -match "*'p1_cam'[4]*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bank/fl2_bank_decide.sv" -match "*'p1_cam'[3]*"

@@ -774,8 +774,10 @@ package fl2_tb_bank_model_pkg;
       check_allocation(id);
       if (!response.error) check_line_dropped(id);
 
-      // Read responses may sit in the port for a few cycles, where a snoop can discard them
-      if (!op_is_write(request.op) && !request.raw && rng.chance(commit_delay_pct)) begin
+      // Read responses may sit in the port for a few cycles, where a snoop can discard them.
+      // MakeInvalid has already dropped the line in the bank, so its effect is not delayed.
+      if (!op_is_write(request.op) && request.op != OP_MAKE_INVALID && !request.raw &&
+          rng.chance(commit_delay_pct)) begin
         pending_commit_id.push_back(id);
         pending_commit_due.push_back(cycle + rng.range(1, commit_delay_max));
       end else begin

@@ -106,6 +106,6 @@ but do not fail it. The other known issues are:
 | sticky unsupported-request status and its interrupt bit | not built yet, the ingress answers SLVERR but does not report it |
 | timing | `make synth` reports -4.71 ns worst setup slack at 80 MHz on the slow corner. Every failing path starts in the bank: the tag RAM output through the syndrome check, directory decision and victim choice into the write-back buffer, the data RAM enable and the P2 registers, and the MSHR pass offer into the P0 grant. The pipelining planned for them is listed in `syn/README.rst`. |
 | a data double-bit error in an L2-dirty line found by an eviction or a clean | the line is written to memory as read, without an error, because the lost-line list is not built (found by reading the write-back path, no test yet) |
-| a miss that finds every allowed way only reserved | the block answers SLVERR when no transaction holds a way in the set; whether a woken waiter's reservation is always counted there was not checked (found by reading, no test) |
+| wake-up of a miss waiting for a way | such a miss is woken by any release in its set, except while its port has another request waiting on the same MSHR for that MSHR's line (a line waiter, a merged reader or a WriteNoSnoop being prepared); it then waits for that MSHR to end, which can be a whole memory read longer (found by the bank unit random tests) |
 | mutation testing | `make mutants` fails: of the 30 mutants in `dv/mutants/mutants.tsv`, 19 are killed, 3 are proved equivalent, 2 are waived as equivalent, and 6 survive (m17, m18, m20, m24, m27, m28), so it is not in CI yet; the tests each survivor needs are listed in `dv/mutants/README.rst` |
 | coverage and formal targets | not built yet |
