@@ -333,8 +333,8 @@ already handled, not built yet or still open.
        lets the L1 keep UniqueClean and orders a CR ahead of any write its
        core issues after it, as the RTL does.
      - Bank unit ``clean_shared_owner`` and the L1 choice in the bank unit
-       random tests, ``make model`` (directory model). Top-level test
-       pending.
+       random tests, ``make model`` (directory model). The top-level
+       ``test_clean_shared_unique`` (row V5) has not been run with this fix.
    * - C2
      - Core 0 may use ways 4 and 5 of set s. A snooping hit holds way 4 and
        a fill that will fail holds way 5, and core 0 misses again in s. The
@@ -348,7 +348,8 @@ already handled, not built yet or still open.
        way waiters of every MSHR in that set, except a port that also waits
        on that MSHR for its line, which is woken when the MSHR ends. SLVERR
        for lack of a way is left only to a failed set.
-     - Bank unit ``way_wait``, top-level test pending
+     - Bank unit ``way_wait``. The top-level ``test_reserved_set_wait``
+       (row V6) has not been run with this fix.
    * - C3
      - Core 3's partial WriteBack of X merged into the MSHR of X and waited
        for its second pass. Meanwhile a write of core 3 to another line
