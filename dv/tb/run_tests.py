@@ -139,7 +139,7 @@ def soak_summary(results, known):
                 line += " known issue"
             else:
                 failures += 1
-        print(line)
+        print(line.rstrip())
     print(f"\n{len(results)} runs of {len(groups)} tests, {failures} tests with unexpected failures")
     return 1 if failures or not results else 0
 
