@@ -79,7 +79,8 @@ make -k -j4 --output-sync=target lint elab test
 | `make synth` | full-size synthesis of the large build and slow-corner timing (not in CI, about 40 minutes) |
 | `make model` | the Murphi models of the protocol and the bank pipeline (not in CI, needs the Debian package rumur) |
 
-`.ci/run` took 9 minutes on an otherwise idle 8-core machine. The tools are Verilator 5.052, slang, Yosys with its slang frontend, OpenSTA and the IHP
+`.ci/run` took 9 minutes on an otherwise idle 8-core machine, before `make test` gained the
+`large_nobackdoor` build. The tools are Verilator 5.052, slang, Yosys with its slang frontend, OpenSTA and the IHP
 SG13G2 PDK under `$PDK_ROOT`.
 
 ## Measured results
@@ -92,6 +93,17 @@ SG13G2 PDK under `$PDK_ROOT`.
 | streaming misses, large build | none stated | 25 lines per 100 cycles, memory R channel busy 100% | `make perf-stream` |
 | worst setup slack, large build, slow corner, 12.5 ns | at least 0 ns | -4.71 ns (not met) | `make synth` |
 | cells, flops, SRAM macros, area (large build) | none stated | 612,838 cells, 95,929 flops, 120 macros, 24.0 mm2 | `make synth` |
+
+## Soak result
+
+`make soak` was last run before the directory kept a core as owner when it keeps
+UniqueClean after a CleanShared snoop. It was stopped after seeds 1
+to 7 of every test (323 of the 920 runs) because the machine it shared was overloaded, so
+seeds 8 to 20 have not been run. Every failure was that one directory fault, which
+`test_clean_shared_unique` reproduces: `rand_clean_shared` failed on every seed of both
+builds, `uc1_all_types` on six large and three small seeds, and `uc1_stress` on large seeds
+2, 3, 5, 6 and 7 and small seeds 5, 6 and 7. The other 20 tests passed every seed that ran
+on both builds.
 
 ## Known issues
 
