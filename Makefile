@@ -16,7 +16,7 @@ export TMPDIR := /tmp
 
 $(shell mkdir -p $(BUILD_DIR)/unit-logs)
 
-.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top soak model synth perf-latency perf-bandwidth perf-stream mutants help
+.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top soak model synth perf-latency perf-bandwidth perf-stream perf-commit perf-retire mutants help
 
 all: lint elab test
 
@@ -27,6 +27,8 @@ help:
 	@echo "make perf-latency    unloaded read-hit latency (limit 6 cycles)"
 	@echo "make perf-bandwidth  four-core hit bandwidth, large build (limit 85%)"
 	@echo "make perf-stream     streaming-miss throughput, large build"
+	@echo "make perf-commit     extra read latency when commits land on miss traffic (limit 16 cycles)"
+	@echo "make perf-retire     way retirement time and bandwidth loss under traffic, large build"
 	@echo "make mutants         planted one-line faults against their tests"
 	@echo "make soak   every random and use case 1 test on 20 seeds, both builds (not part of CI)"
 	@echo "make model  Murphi protocol models (not part of CI)"
@@ -80,6 +82,12 @@ perf-bandwidth:
 
 perf-stream:
 	$(MAKE) --no-print-directory -C dv test ONLY=test_stream_miss
+
+perf-commit:
+	$(MAKE) --no-print-directory -C dv test ONLY=test_commit_stall
+
+perf-retire:
+	$(MAKE) --no-print-directory -C dv test ONLY=test_retire_traffic
 
 mutants:
 	$(MAKE) --no-print-directory -C dv/mutants mutants

@@ -30,7 +30,8 @@ SOURCES := $(shell find $(ROOT)/rtl tb models tests -name '*.sv' -o -name '*.svh
 
 TB_FILES := -F $(ROOT)/rtl/fl2_sva.f -F models/sram/sram.f -F models/axi_mem/axi_mem.f \
   -F models/apb/apb.f tb/fl2_tb_pkg.sv tb/fl2_tb.sv \
-  +incdir+tb +incdir+tests/random +incdir+tests/directed +incdir+tests/ecc
+  +incdir+tb +incdir+tests/random +incdir+tests/directed +incdir+tests/ecc \
+  +incdir+tests/reconfig
 
 SOAK_SEEDS ?= 20
 SOAK_BUILDS := large small

@@ -137,6 +137,7 @@ module fl2_tb;
   `include "random_tests.svh"
   `include "directed.svh"
   `include "ecc.svh"
+  `include "reconfig.svh"
 
   // Test dispatch
   initial begin
@@ -157,6 +158,7 @@ module fl2_tb;
     if (!found) run_random(test_name, found);
     if (!found) run_directed(test_name, found);
     if (!found) run_ecc(test_name, found);
+    if (!found) run_reconfig(test_name, found);
     if (!found) begin
       tb_error($sformatf("no test named '%s'", test_name));
     end else if (end_flush) begin

@@ -166,7 +166,7 @@ def main():
     entries = []
     for build in args.builds:
         entries += read_list(os.path.join(here, "tests", f"list_{build}.txt"), [build])
-    for folder in ("directed", "ecc"):
+    for folder in ("directed", "ecc", "reconfig"):
         entries += [entry for entry in read_list(os.path.join(here, "tests", folder, "list.txt"),
                                                  shipped) if entry[0] in args.builds]
     for path in sorted(glob.glob(os.path.join(args.case_dir, "*.case"))):

@@ -1,0 +1,174 @@
+// Commit stall: the same miss workload runs three times from reset, twice alone and once
+// with commits landing on it. The two runs alone must match cycle for cycle, and each
+// request's latency with commits is compared with its latency alone.
+
+  localparam int unsigned STALL_REQUESTS = 150;
+  localparam int unsigned STALL_COMMIT_PERIOD = 120;
+
+  addr_t stall_lines[NUM_CORES][STALL_REQUESTS];
+  longint unsigned stall_start[3][NUM_CORES][STALL_REQUESTS];
+  longint unsigned stall_end[3][NUM_CORES][STALL_REQUESTS];
+  longint unsigned stall_base = 0;
+  longint unsigned commit_begin[$];
+  longint unsigned commit_end[$];
+  int unsigned stall_cores_done = 0;
+
+  task automatic stall_core(int phase, int core);
+    fl2_tb_req live[$];
+    int index[$];
+    int unsigned next;
+    next = 0;
+    while (next < STALL_REQUESTS || live.size() > 0) begin
+      for (int i = live.size() - 1; i >= 0; i--) begin
+        if (!live[i].done) continue;
+        tb_check(!live[i].error && !live[i].aborted, $sformatf(
+                 "core %0d read of %08h failed", core, live[i].addr));
+        stall_start[phase][core][index[i]] = live[i].submit_cycle - stall_base;
+        stall_end[phase][core][index[i]] = tb_cycle - stall_base;
+        live.delete(i);
+        index.delete(i);
+      end
+      if (live.size() < 6 && next < STALL_REQUESTS) begin
+        live.push_back(l1_request(core, REQ_LOAD, stall_lines[core][next]));
+        index.push_back(int'(next));
+        next++;
+      end
+      @(posedge clk);
+    end
+    stall_cores_done++;
+  endtask
+
+  // Only what the workload does may differ between the runs, so every random choice that
+  // moves a transaction in time is pinned: fixed memory latency, no backpressure, one ID
+  // per core, fixed snoop delays and no optional snoop data
+  task automatic stall_phase(int phase);
+    way_mask_t masks[NUM_CORES];
+    logic [31:0] status;
+    int unsigned round;
+
+    apply_reset(4);
+    wait_cycles(SETS_PER_BANK + 8);
+    alloc_masks_reset();
+    u_mem.set_seeds(test_seed, test_seed + 32'h1000);
+    u_apb.set_seed(test_seed);
+    u_mem.set_latency(30, 30);
+    set_backpressure(0);
+    set_snoop_delay(-1, 2, 2);
+    set_ack_delay(-1, 0);
+    for (int c = 0; c < NUM_CORES; c++) begin
+      set_ids(c, c, c, c, c);
+      l1[c].snoop_keep_pct = 0;
+      l1[c].snoop_data_pct = 0;
+    end
+    @(posedge clk);
+    stall_base = tb_cycle;
+    stall_cores_done = 0;
+    for (int c = 1; c < NUM_CORES; c++) begin
+      fork
+        automatic int core = c;
+        stall_core(phase, core);
+      join_none
+    end
+
+    // Core 0 plays software and changes only its own mask, so the workload's misses
+    // allocate the same way in both runs
+    round = 0;
+    while (stall_cores_done < NUM_CORES - 1) begin
+      if (phase == 2 && tb_cycle - stall_base >= STALL_COMMIT_PERIOD * (round + 1)) begin
+        foreach (masks[c]) masks[c] = '1;
+        if (round % 2 == 0) masks[0] = ~way_bit(NUM_WAYS - 1);
+        commit_start(masks);
+        commit_begin.push_back(apb_write_cycle[OFFSET_COMMIT] - stall_base);
+        commit_finish(masks, 1'b0, 2000, status);
+        commit_end.push_back(tb_cycle - stall_base);
+        round++;
+      end else begin
+        @(posedge clk);
+      end
+    end
+    wait_quiet();
+  endtask
+
+  task automatic test_commit_stall();
+    int delta;
+    int worst;
+    int worst_overlap;
+    longint unsigned total_overlap;
+    int unsigned overlapping;
+    bit overlap;
+    int worst_core;
+    int worst_index;
+    int unsigned reported;
+
+    reconfig_setup();
+    for (int c = 0; c < NUM_CORES; c++) begin
+      for (int i = 0; i < STALL_REQUESTS; i++) begin
+        stall_lines[c][i] = make_addr(i % NUM_BANKS, random_range(0, SETS_PER_BANK - 1),
+                                      32'h1_0000 + 1024 * c + i);
+      end
+    end
+    stall_phase(0);
+    stall_phase(1);
+    stall_phase(2);
+    for (int c = 1; c < NUM_CORES; c++) begin
+      for (int i = 0; i < STALL_REQUESTS; i++) begin
+        if (stall_start[1][c][i] != stall_start[0][c][i] ||
+            stall_end[1][c][i] != stall_end[0][c][i]) begin
+          tb_error($sformatf("core %0d read %0d took cycles %0d to %0d, then %0d to %0d: the workload does not repeat",
+                             c, i, stall_start[0][c][i], stall_end[0][c][i], stall_start[1][c][i],
+                             stall_end[1][c][i]));
+          break;
+        end
+      end
+    end
+
+    worst = 0;
+    worst_overlap = 0;
+    total_overlap = 0;
+    overlapping = 0;
+    worst_core = 0;
+    worst_index = 0;
+    reported = 0;
+    foreach (commit_begin[k]) $display("commit %0d: cycles %0d to %0d", k, commit_begin[k], commit_end[k]);
+    for (int c = 1; c < NUM_CORES; c++) begin
+      for (int i = 0; i < STALL_REQUESTS; i++) begin
+        delta = int'(stall_end[2][c][i] - stall_start[2][c][i]) -
+            int'(stall_end[0][c][i] - stall_start[0][c][i]);
+        if (delta > int'(COMMIT_STALL_LIMIT) && reported < 8) begin
+          $display("core %0d read %0d of %08h: cycles %0d to %0d alone, %0d to %0d with commits",
+                   c, i, stall_lines[c][i], stall_start[0][c][i], stall_end[0][c][i],
+                   stall_start[2][c][i], stall_end[2][c][i]);
+          reported++;
+        end
+        if (delta > worst) begin
+          worst = delta;
+          worst_core = c;
+          worst_index = i;
+        end
+        overlap = 1'b0;
+        foreach (commit_begin[k]) begin
+          if (stall_start[2][c][i] <= commit_end[k] && stall_end[2][c][i] >= commit_begin[k]) begin
+            overlap = 1'b1;
+          end
+        end
+        if (overlap) begin
+          overlapping++;
+          total_overlap += longint'(delta < 0 ? 0 : delta);
+          if (delta > worst_overlap) worst_overlap = delta;
+        end
+      end
+    end
+    $display("commit stall: %0d commits every %0d cycles while %0d cores ran %0d reads each, %0d reads in flight during a commit",
+             commit_begin.size(), STALL_COMMIT_PERIOD, NUM_CORES - 1, STALL_REQUESTS, overlapping);
+    $display("commit stall: worst extra latency %0d cycles (core %0d read %0d), worst among reads in flight during a commit %0d, mean over those %0d.%02d, limit %0d",
+             worst, worst_core, worst_index, worst_overlap,
+             overlapping ? total_overlap / overlapping : 0,
+             overlapping ? (100 * total_overlap / overlapping) % 100 : 0, COMMIT_STALL_LIMIT);
+    tb_check(commit_begin.size() >= 5, $sformatf("only %0d commits landed on the workload",
+                                                 commit_begin.size()));
+    tb_check(overlapping >= 20, $sformatf("only %0d reads were in flight during a commit",
+                                          overlapping));
+    tb_check(worst <= int'(COMMIT_STALL_LIMIT), $sformatf(
+             "a read took %0d cycles longer with commits than without, limit %0d", worst,
+             COMMIT_STALL_LIMIT));
+  endtask
