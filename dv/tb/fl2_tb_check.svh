@@ -394,6 +394,7 @@
         if (decode_tag_code(new_code, entry) && entry.valid) begin
           lines[entry_line(bank, set, entry)] = 1'b1;
         end
+        tag_entry_written(bank, set, w, tag_image_valid[bank][set], old_code, new_code);
       end
       tag_image[bank][set] = row;
       tag_image_valid[bank][set] = 1'b1;

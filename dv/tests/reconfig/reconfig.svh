@@ -168,10 +168,6 @@
   bit alloc_check = 1'b0;
   int unsigned alloc_unattributed = 0;
 
-  // Tag rows as last seen at the macro write ports, valid bit over tag, per way
-  logic [TAG_W:0] tag_seen[NUM_BANKS][SETS_PER_BANK][NUM_WAYS];
-  int tag_macro_bank[int unsigned];
-
   function automatic void alloc_masks_reset();
     for (int c = 0; c < NUM_CORES; c++) begin
       alloc_allowed[c] = '1;
@@ -181,32 +177,20 @@
     retiring_way = -1;
   endfunction
 
-  function automatic void tag_snapshot(int unsigned bank, int unsigned set, bit check);
-    fl2_sram_backdoor_pkg::bd_row_t row;
-    tag_entry_t entry;
-    row = fl2_sram_backdoor_pkg::bd_read_row(tag_ram_path(bank), set);
-    for (int w = 0; w < NUM_WAYS; w++) begin
-      if (!decode_tag_code(row[w*TAG_CODE_W+:TAG_CODE_W], entry)) continue;
-      if (entry.valid && (!tag_seen[bank][set][w][TAG_W] || tag_seen[bank][set][w][TAG_W-1:0] !=
-                          entry.tag)) begin
-        if (check) allocation_seen(bank, set, w, entry);
-      end
-      tag_seen[bank][set][w] = {entry.valid, entry.valid ? entry.tag : tag_t'(0)};
+  // Called for every tag entry the block rewrites, in the cycle of the write. A line that
+  // was not there before is an allocation.
+  function automatic void tag_entry_written(int unsigned bank, int unsigned set, int unsigned way,
+                                            bit old_known, logic [TAG_CODE_W-1:0] old_code,
+                                            logic [TAG_CODE_W-1:0] new_code);
+    tag_entry_t old_entry;
+    tag_entry_t new_entry;
+    if (!alloc_check || !rst_n || in_reset) return;
+    if (!decode_tag_code(new_code, new_entry) || !new_entry.valid) return;
+    if (old_known && decode_tag_code(old_code, old_entry) && old_entry.valid &&
+        old_entry.tag == new_entry.tag) begin
+      return;
     end
-  endfunction
-
-  // Starts following the tag arrays from their present contents
-  function automatic void alloc_monitor_start();
-    fl2_sram_backdoor_pkg::bd_wrapper wrapper;
-    tag_macro_bank.delete();
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      wrapper = fl2_sram_backdoor_pkg::wrappers[tag_ram_path(b)];
-      foreach (wrapper.column_ids[column]) tag_macro_bank[wrapper.column_ids[column]] = b;
-      for (int s = 0; s < SETS_PER_BANK; s++) tag_snapshot(b, s, 1'b0);
-    end
-    fl2_sram_backdoor_pkg::bd_written.delete();
-    fl2_sram_backdoor_pkg::bd_log_writes = 1'b1;
-    alloc_check = 1'b1;
+    allocation_seen(bank, set, way, new_entry);
   endfunction
 
   // A line that became valid in a way: the way must be allowed for the core whose request
@@ -254,22 +238,6 @@
     end
   endfunction
 
-  // Rows written at the last edge, read back once the arrays have settled
-  always @(negedge clk) begin
-    int bank;
-    bit seen[int unsigned];
-    if (alloc_check && fl2_sram_backdoor_pkg::bd_written.size() > 0) begin
-      seen.delete();
-      foreach (fl2_sram_backdoor_pkg::bd_written[i]) begin
-        if (!tag_macro_bank.exists(fl2_sram_backdoor_pkg::bd_written[i].id)) continue;
-        bank = tag_macro_bank[fl2_sram_backdoor_pkg::bd_written[i].id];
-        seen[bank * SETS_PER_BANK + fl2_sram_backdoor_pkg::bd_written[i].row] = 1'b1;
-      end
-      fl2_sram_backdoor_pkg::bd_written.delete();
-      foreach (seen[key]) tag_snapshot(key / SETS_PER_BANK, key % SETS_PER_BANK, 1'b1);
-    end
-  end
-
   // Lines valid in one way of the whole cache
   function automatic int unsigned lines_in_way(int unsigned way, bit report);
     fl2_sram_backdoor_pkg::bd_row_t row;
@@ -288,6 +256,12 @@
       end
     end
     return count;
+  endfunction
+
+  // The watchdog counts idle cycles from the last completed transaction, so a long poll
+  // with the cores idle would look like a hang to the next request. Mark the end of it.
+  function automatic void poll_ended();
+    for (int c = 0; c < NUM_CORES; c++) if (l1[c].idle()) l1[c].progress();
   endfunction
 
   // Commit in two halves, so a test can act while it is in progress
@@ -314,6 +288,7 @@
         break;
       end
     end while (status[PROGRESS_DONE] == 1'b0 && status[PROGRESS_REJECTED] == 1'b0);
+    poll_ended();
     if (expect_reject) begin
       tb_check(status[PROGRESS_REJECTED] && !status[PROGRESS_DONE], $sformatf(
                "commit that must be rejected ended with COMMIT_STATUS %08h", status));
@@ -364,8 +339,9 @@
     do begin
       reg_read(REG_RETIRE_STATUS, status);
       if (status[PROGRESS_BUSY]) busy_seen = 1'b1;
-      if (tb_cycle - retire_write > 4 * limit + 2000) break;
+      if (tb_cycle - retire_write > limit + 2000) break;
     end while (status[PROGRESS_DONE] == 1'b0 && status[PROGRESS_REJECTED] == 1'b0);
+    poll_ended();
     if (status[PROGRESS_DONE]) cycles = tb_cycle - retire_write;
     if (expect_reject) begin
       tb_check(status[PROGRESS_REJECTED] && !status[PROGRESS_DONE] && !busy_seen, $sformatf(
@@ -416,6 +392,7 @@
       reg_read(REG_IRQ_STATUS, status);
       if (tb_cycle - start > 200) break;
     end while (status[IRQ_RETIRE_DONE] == 1'b0 && status[IRQ_RETIRE_REJECTED] == 1'b0);
+    poll_ended();
     if (expect_reject) begin
       tb_check(status[IRQ_RETIRE_REJECTED] && !status[IRQ_RETIRE_DONE], $sformatf(
                "recommission of way %0d must be rejected, IRQ_STATUS %08h", way, status));
@@ -454,6 +431,7 @@
       if (status[PROGRESS_BUSY]) busy_seen = 1'b1;
       if (tb_cycle - start > limit) break;
     end while (status[PROGRESS_DONE] == 1'b0 && status[PROGRESS_REJECTED] == 1'b0);
+    poll_ended();
     if (expect_reject) begin
       tb_check(status[PROGRESS_REJECTED] && !status[PROGRESS_DONE], $sformatf(
                "maintenance operation must be rejected, MAINT_STATUS %08h", status));
@@ -596,7 +574,7 @@
     alloc_masks_reset();
     reconfig_logs_clear();
     reconfig_watch = 1'b1;
-    alloc_monitor_start();
+    alloc_check = 1'b1;
   endtask
 
   `include "test_commit_alloc.svh"

@@ -101,6 +101,7 @@
         reg_read(progress_offset, progress);
         if (tb_cycle - start > 30000) break;
       end while (!progress[PROGRESS_DONE] && !progress[PROGRESS_REJECTED]);
+      poll_ended();
       tb_check(progress[PROGRESS_DONE] && !progress[PROGRESS_REJECTED] && !progress[PROGRESS_ERROR],
                $sformatf("round %0d: command written in the first cycle ended with %08h", round,
                          progress));
