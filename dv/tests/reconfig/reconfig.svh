@@ -23,7 +23,7 @@
   localparam int unsigned PROGRESS_DONE = 1;
   localparam int unsigned PROGRESS_REJECTED = 2;
   localparam int unsigned PROGRESS_ERROR = 3;
-  localparam int unsigned IRQ_FATAL = 2;
+  localparam int unsigned IRQ_FATAL_ERROR = 2;
   localparam int unsigned IRQ_COMMIT_DONE = 4;
   localparam int unsigned IRQ_COMMIT_REJECTED = 5;
   localparam int unsigned IRQ_RETIRE_DONE = 6;
@@ -49,7 +49,7 @@
     int core;
     line_addr_t line;
     logic [3:0] kind;
-  } snoop_record_t;
+  } snoop_seen_t;
 
   typedef struct {
     longint unsigned cycle;
@@ -66,7 +66,7 @@
   } allocation_t;
 
   bit reconfig_watch = 1'b0;
-  snoop_record_t snoop_log[$];
+  snoop_seen_t snoop_log[$];
   mem_record_t mem_ar_log[$];
   mem_record_t mem_aw_log[$];
   mem_record_t mem_r_log[$];
@@ -128,7 +128,7 @@
     return count;
   endfunction
 
-  function automatic int unsigned mem_writes_of(line_addr_t line, longint unsigned since = 0);
+  function automatic int unsigned memory_writes_of(line_addr_t line, longint unsigned since = 0);
     int unsigned count;
     count = 0;
     foreach (mem_aw_log[i]) if (mem_aw_log[i].line == line && mem_aw_log[i].cycle >= since) count++;
@@ -143,7 +143,7 @@
     return 0;
   endfunction
 
-  function automatic int unsigned mem_reads_of(line_addr_t line, longint unsigned since = 0);
+  function automatic int unsigned memory_reads_of(line_addr_t line, longint unsigned since = 0);
     int unsigned count;
     count = 0;
     foreach (mem_ar_log[i]) if (mem_ar_log[i].line == line && mem_ar_log[i].cycle >= since) count++;

@@ -137,7 +137,7 @@
     snoops = 0;
     foreach (snoop_log[i]) if (snoop_log[i].core == 0 && snoop_log[i].cycle >= window) snoops++;
     refetches = 0;
-    foreach (lines[i]) refetches += mem_reads_of(addr_line(lines[i]), window);
+    foreach (lines[i]) refetches += memory_reads_of(addr_line(lines[i]), window);
     neighbour_fills = 0;
     foreach (allocation_log[i]) begin
       if (allocation_log[i].cycle >= window && allocation_log[i].set >= ISOLATED_FIRST_SET &&

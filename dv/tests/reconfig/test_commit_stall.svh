@@ -1,9 +1,10 @@
 // Commit stall: the same miss workload runs three times from reset, twice alone and once
 // with commits landing on it. The two runs alone must match cycle for cycle, and each
-// request's latency with commits is compared with its latency alone.
+// read's completion with commits is compared with its completion alone.
 
   localparam int unsigned STALL_REQUESTS = 150;
   localparam int unsigned STALL_COMMIT_PERIOD = 120;
+  localparam int unsigned STALL_READ_PERIOD = 10;
 
   addr_t stall_lines[NUM_CORES][STALL_REQUESTS];
   longint unsigned stall_start[3][NUM_CORES][STALL_REQUESTS];
@@ -13,6 +14,8 @@
   longint unsigned commit_end[$];
   int unsigned stall_cores_done = 0;
 
+  // Reads go out at fixed cycles whatever the block does, so a late read never moves the
+  // ones after it, and each completion can be compared between runs
   task automatic stall_core(int phase, int core);
     fl2_tb_req live[$];
     int index[$];
@@ -23,13 +26,13 @@
         if (!live[i].done) continue;
         tb_check(!live[i].error && !live[i].aborted, $sformatf(
                  "core %0d read of %08h failed", core, live[i].addr));
-        stall_start[phase][core][index[i]] = live[i].submit_cycle - stall_base;
         stall_end[phase][core][index[i]] = tb_cycle - stall_base;
         live.delete(i);
         index.delete(i);
       end
-      if (live.size() < 6 && next < STALL_REQUESTS) begin
+      if (next < STALL_REQUESTS && tb_cycle - stall_base >= STALL_READ_PERIOD * next + core) begin
         live.push_back(l1_request(core, REQ_LOAD, stall_lines[core][next]));
+        stall_start[phase][core][next] = tb_cycle - stall_base;
         index.push_back(int'(next));
         next++;
       end
@@ -132,8 +135,7 @@
     foreach (commit_begin[k]) $display("commit %0d: cycles %0d to %0d", k, commit_begin[k], commit_end[k]);
     for (int c = 1; c < NUM_CORES; c++) begin
       for (int i = 0; i < STALL_REQUESTS; i++) begin
-        delta = int'(stall_end[2][c][i] - stall_start[2][c][i]) -
-            int'(stall_end[0][c][i] - stall_start[0][c][i]);
+        delta = int'(stall_end[2][c][i]) - int'(stall_end[0][c][i]);
         if (delta > int'(COMMIT_STALL_LIMIT) && reported < 8) begin
           $display("core %0d read %0d of %08h: cycles %0d to %0d alone, %0d to %0d with commits",
                    c, i, stall_lines[c][i], stall_start[0][c][i], stall_end[0][c][i],
@@ -158,9 +160,10 @@
         end
       end
     end
-    $display("commit stall: %0d commits every %0d cycles while %0d cores ran %0d reads each, %0d reads in flight during a commit",
-             commit_begin.size(), STALL_COMMIT_PERIOD, NUM_CORES - 1, STALL_REQUESTS, overlapping);
-    $display("commit stall: worst extra latency %0d cycles (core %0d read %0d), worst among reads in flight during a commit %0d, mean over those %0d.%02d, limit %0d",
+    $display("commit stall: %0d commits every %0d cycles while %0d cores each sent %0d missing reads, one every %0d cycles, %0d reads in flight during a commit",
+             commit_begin.size(), STALL_COMMIT_PERIOD, NUM_CORES - 1, STALL_REQUESTS,
+             STALL_READ_PERIOD, overlapping);
+    $display("commit stall: worst extra delay %0d cycles (core %0d read %0d), worst among reads in flight during a commit %0d, mean over those %0d.%02d, limit %0d",
              worst, worst_core, worst_index, worst_overlap,
              overlapping ? total_overlap / overlapping : 0,
              overlapping ? (100 * total_overlap / overlapping) % 100 : 0, COMMIT_STALL_LIMIT);
@@ -169,6 +172,6 @@
     tb_check(overlapping >= 20, $sformatf("only %0d reads were in flight during a commit",
                                           overlapping));
     tb_check(worst <= int'(COMMIT_STALL_LIMIT), $sformatf(
-             "a read took %0d cycles longer with commits than without, limit %0d", worst,
+             "a read completed %0d cycles later with commits than without, limit %0d", worst,
              COMMIT_STALL_LIMIT));
   endtask

@@ -50,8 +50,8 @@
       waiting.push_back(l1_request(waiter_core, REQ_STORE, good[1], random_line(), '1));
       wait_cycles(40);
       if (u_mem.read_in_flight(addr_line(bad[0])) && u_mem.read_in_flight(addr_line(bad[1])) &&
-          waiting[0].accepted && mem_reads_of(addr_line(good[0])) == 0 &&
-          mem_reads_of(addr_line(good[1])) == 0 && !waiting[0].done && !waiting[1].done) begin
+          waiting[0].accepted && memory_reads_of(addr_line(good[0])) == 0 &&
+          memory_reads_of(addr_line(good[1])) == 0 && !waiting[0].done && !waiting[1].done) begin
         scenario_hit("misses wait while every allowed way has a failing fill");
       end
       u_mem.set_latency(20, 60);

@@ -115,7 +115,7 @@
       end
       wait_cycles(50);
       reg_read(REG_IRQ_STATUS, status);
-      tb_check(status[IRQ_FATAL] == 1'b0, $sformatf("round %0d: IRQ_STATUS %08h shows a fatal error",
+      tb_check(status[IRQ_FATAL_ERROR] == 1'b0, $sformatf("round %0d: IRQ_STATUS %08h shows a fatal error",
                                                     round, status));
       tb_check(fatal_cycles == 0, $sformatf("round %0d: irq_fatal high for %0d cycles", round,
                                             fatal_cycles));

@@ -58,7 +58,7 @@
     if (!covered) begin
       tb_check(l2_way(prior.addr) == prior.way && l2_dirty(prior.addr) == prior.l2_dirty,
                $sformatf("%s: %08h outside the operation changed in the L2", what, prior.addr));
-      tb_check(mem_writes_of(line, since) == 0, $sformatf(
+      tb_check(memory_writes_of(line, since) == 0, $sformatf(
                "%s: %08h outside the operation written to memory", what, prior.addr));
       for (int c = 0; c < NUM_CORES; c++) begin
         tb_check(l1_state(c, prior.addr) == prior.state[c], $sformatf(
@@ -90,7 +90,7 @@
     end
 
     if (op == MAINT_INVALIDATE) begin
-      tb_check(mem_writes_of(line, since) == 0, $sformatf(
+      tb_check(memory_writes_of(line, since) == 0, $sformatf(
                "%s: %08h written to memory by an invalidate", what, prior.addr));
       tb_check(u_mem.read_line(line) == prior.memory, $sformatf(
                "%s: memory of %08h changed under an invalidate", what, prior.addr));
@@ -101,11 +101,11 @@
     end else begin
       expect_memory_current(prior.addr, what);
       if (prior.dirty) begin
-        tb_check(mem_writes_of(line, since) == 1, $sformatf(
+        tb_check(memory_writes_of(line, since) == 1, $sformatf(
                  "%s: dirty %08h written %0d times, once expected", what, prior.addr,
-                 mem_writes_of(line, since)));
+                 memory_writes_of(line, since)));
       end else begin
-        tb_check(mem_writes_of(line, since) == 0, $sformatf(
+        tb_check(memory_writes_of(line, since) == 0, $sformatf(
                  "%s: clean %08h written to memory", what, prior.addr));
       end
     end

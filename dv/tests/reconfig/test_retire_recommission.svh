@@ -85,10 +85,10 @@
       end
       tb_check(l2_way(lines[i]) < 0, $sformatf("%08h still valid after the retirement", lines[i]));
       if (was_dirty[i]) begin
-        if (mem_writes_of(addr_line(lines[i]), retire_write) > 0) written++;
+        if (memory_writes_of(addr_line(lines[i]), retire_write) > 0) written++;
         expect_memory_current(lines[i], "retired way");
       end else begin
-        tb_check(mem_writes_of(addr_line(lines[i]), retire_write) == 0, $sformatf(
+        tb_check(memory_writes_of(addr_line(lines[i]), retire_write) == 0, $sformatf(
                  "clean line %08h written to memory by the walk", lines[i]));
       end
     end
