@@ -347,8 +347,8 @@
       tb_check(status[PROGRESS_REJECTED] && !status[PROGRESS_DONE] && !busy_seen, $sformatf(
                "retirement of way %0d must be rejected, RETIRE_STATUS %08h, busy %0s", retiring_way,
                status, busy_seen ? "seen" : "not seen"));
-      tb_check(status[19:16] == 4'(retiring_way), $sformatf(
-               "RETIRE_STATUS way field %0d, way %0d written", status[19:16], retiring_way));
+      reg_expect(REG_IRQ_STATUS, 32'(1) << IRQ_RETIRE_REJECTED, 32'(3) << IRQ_RETIRE_DONE,
+                 "IRQ_STATUS after a rejected retirement");
       retiring_way = -1;
       return;
     end

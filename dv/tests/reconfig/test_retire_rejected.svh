@@ -24,8 +24,6 @@
     retire_start(only);
     retire_finish(200, 1'b1, status, cycles);
     reg_expect(REG_RETIRED, 32'h0, '1, "RETIRED after a rejected retirement");
-    reg_expect(REG_IRQ_STATUS, 32'(1) << IRQ_RETIRE_REJECTED, 32'(3) << IRQ_RETIRE_DONE,
-               "IRQ_STATUS after a rejected retirement");
     tb_check(irq_maint, "irq_maint low with the rejection bit set and enabled");
     tb_check(irq_maint_cycles > 0, "irq_maint never rose for the rejected retirement");
     u_apb.write(REG_IRQ_STATUS, 32'(1) << IRQ_RETIRE_REJECTED);
@@ -56,6 +54,7 @@
     u_apb.write(REG_RETIRE_STATUS, 32'(1) << PROGRESS_REJECTED);
     maint_start(MAINT_CLEAN, 1'b0, setway_value(0, 0, 0), '0, '0);
     maint_finish(200, 1'b1, status, busy_seen);
+    u_apb.write(REG_IRQ_STATUS, (32'(1) << IRQ_RETIRE_REJECTED) | (32'(1) << IRQ_MAINT_REJECTED));
     retire_finish(20000, 1'b0, status, cycles);
     reg_expect(REG_RETIRED, 32'(way_bit(other)), '1, "RETIRED after the retirement");
 
