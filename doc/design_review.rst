@@ -109,8 +109,8 @@ already handled, not built yet or still open.
        in its set. A retirement that would leave a core without a way is
        rejected.
      - Fill errors: bank unit ``fill_error``, top-level
-       ``test_fill_error_reserved_ways`` pending. Retirement: not built,
-       ``test_retire_reject`` pending.
+       ``test_fill_error_ways``. Retirement: not built,
+       ``test_retire_rejected`` fails and is a known issue.
    * - A8
      - The scrubber read X with a single-bit error, and its correction write
        overwrote a full-line WriteBack that landed in between. A 4-byte
@@ -134,8 +134,10 @@ already handled, not built yet or still open.
      - Data corruption
      - Commits, retirements, maintenance and the scrubber wait until every
        bank has initialised its tags, and show busy meanwhile.
-     - Commits: ``test_first_cycle_access``. Retirement, maintenance and
-       scrubber: not built.
+     - Commits: ``test_first_cycle_access``. A commit, a retirement and
+       three maintenance commands over tag rows filled with valid dirty
+       entries: ``test_first_cycle_commands``, which fails while retirement
+       and maintenance are not built. Scrubber: not built.
    * - A10
      - Retiring a fully dirty way of the large build writes 1,024 beats on
        the one W channel, which a 512-cycle estimate ignored, and four
@@ -144,7 +146,8 @@ already handled, not built yet or still open.
      - Eight write-back entries per bank, at most half for internal work.
        The walker is paced by free entries and yields AXI to requests. The
        measurement states its workload and W load.
-     - Not built, ``test_retire_time`` pending
+     - Not built, ``test_retire_traffic`` (``make perf-retire``) fails and
+       is a known issue
    * - A11
      - Re-pointing every MSHR whose reserved way became forbidden ran at
        internal priority and could need a second eviction, stalling requests
@@ -154,7 +157,8 @@ already handled, not built yet or still open.
        were reserved, a bank reports done once none is left, and from then
        on no allocation lands outside the new masks.
      - Bank unit ``commit_victim`` (stall at most 2 cycles), top-level
-       ``test_commit_stall`` pending
+       ``test_commit_forbidden_victim``. The top-level stall measurement
+       ``test_commit_stall`` (``make perf-commit``) is a known issue.
    * - A12
      - Granting UniqueClean on ReadShared made the last reader owner, so
        about three quarters of random shared reads needed a snoop, more

@@ -74,6 +74,7 @@ make -k -j4 --output-sync=target lint elab test
 | `make elab` | Yosys reads the whole design and rejects latches, combinational loops, undriven and multiply driven nets |
 | `make test` | unit tests under `dv/unit/` and the top-level tests under `dv/` on both builds, fixed seeds, random initial state, assertions on, and two of them on the large build with the RAM wrappers compiled as synthesized (`large_nobackdoor`, without `FL2_SRAM_BACKDOOR`) |
 | `make perf-latency`, `make perf-bandwidth`, `make perf-stream` | the performance tests alone |
+| `make perf-commit`, `make perf-retire` | the commit stall and the way retirement measurements alone (no figures recorded yet, see the known issues) |
 | `make soak` | every random and use case 1 test on seeds 1 to 20 on both builds, one summary line per test (not in CI) |
 | `make mutants` | 30 planted one-line RTL faults, each applied to a copy of the RTL and run against its test (not in CI yet, see the known issues) |
 | `make synth` | full-size synthesis of the large build and slow-corner timing (not in CI, about 40 minutes) |
@@ -109,4 +110,5 @@ but do not fail it. The other known issues are:
 | CleanShared snoop to an L1 holding the line dirty | the block stops treating the L1 as owner when it passes dirty data, so an ACE L1 that keeps the line UniqueClean after such a snoop could later store without being snooped; the specification requires the L1 to keep at most a SharedClean copy; the Murphi model found that a kept UniqueClean copy would also need snoop data dropped after a merged write, which the RTL does not do (found by the model and by reasoning) |
 | a miss that finds every allowed way only reserved | the block answers SLVERR when no transaction holds a way in the set; whether a woken waiter's reservation is always counted there was not checked (found by reading, no test) |
 | mutation testing | `make mutants` fails: of the 30 mutants in `dv/mutants/mutants.tsv`, 19 are killed, 3 are proved equivalent, 2 are waived as equivalent, and 6 survive (m17, m18, m20, m24, m27, m28), so it is not in CI yet; the tests each survivor needs are listed in `dv/mutants/README.rst` |
+| reconfiguration tests | the tests in `dv/tests/reconfig` were written from the specification; the commit tests other than the stall measurement passed on the large build, `test_fill_error_ways` also on the small one, and the retirement, walker and maintenance tests have not been run against the walker RTL (see `dv/known_issues.txt`) |
 | coverage and formal targets | not built yet |
