@@ -1,4 +1,4 @@
-// Corrected single-bit errors: write-back of the corrected copy, log, counters, interrupt
+// Corrected single-bit errors, their write-back, log, counters and interrupt
 
   // One single-bit error in the tag entry or in one data word of a resident line
   task automatic correct_plant(input addr_t addr, input int way, input bit in_tag,

@@ -1,4 +1,4 @@
-// Double-bit data error in an L2-dirty victim: not written, lost-line list, reads refused
+// Double-bit data error in an L2-dirty victim, which is lost rather than written
 
   task automatic test_evict_double_dirty();
     localparam int unsigned ROUNDS = 4;

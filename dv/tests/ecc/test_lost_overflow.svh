@@ -1,4 +1,4 @@
-// Lost-line list overflow: a fifth lost line in one bank is fatal
+// A fifth lost line in one bank overflows the lost-line list
 
   task automatic test_lost_overflow();
     localparam int unsigned LOST = LOST_PER_BANK + 1;
@@ -67,7 +67,7 @@
     wait_quiet();
     set_allow_errors(1'b0);
 
-    // Clearing every entry empties the list; the overflow bit is W1C
+    // Clearing every entry empties the list, and overflow is W1C
     u_mem.clear_error_lines();
     u_apb.write(ECC_LOST_CLEAR, 32'h2);
     for (int i = 0; i < LOST; i++) begin

@@ -1,4 +1,4 @@
-// AXI read errors on fills: SLVERR to the requester, nothing allocated, logged
+// AXI read errors on fills
 
   task automatic test_mem_read_error();
     localparam int unsigned ROUNDS = 6;

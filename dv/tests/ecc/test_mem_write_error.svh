@@ -1,4 +1,4 @@
-// AXI write errors on write-backs: lost-line list, log, interrupt, reads refused until cleared
+// AXI write errors on write-backs and the lost-line list
 
   // Evicts victim from way by a miss of core confined to that way
   task automatic ecc_evict(input int core, input addr_t victim, input int way,

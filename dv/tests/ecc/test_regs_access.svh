@@ -1,4 +1,4 @@
-// Register block: reset values, access types, byte strobes, per-core limits, interrupt outputs
+// Register access types, reset values and interrupt outputs
 
   typedef enum int {
     ACCESS_RO,

@@ -1,4 +1,4 @@
-// Scrubber: single-bit errors in idle lines are found and corrected with no request
+// Scrubber corrections in idle lines
 
   task automatic test_scrub_idle();
     localparam int unsigned LINES = 16;

@@ -1,4 +1,4 @@
-// Double-bit tag error: fatal interrupt and a log entry with set and way but no address
+// Log and fatal interrupt of a double-bit tag error
 
   task automatic test_tag_double_bit();
     localparam int unsigned ROUNDS = 4;

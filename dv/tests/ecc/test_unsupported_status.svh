@@ -1,4 +1,4 @@
-// Unsupported requests: SLVERR, no state change, sticky status per core and direction
+// Sticky status of unsupported requests
 
   task automatic test_unsupported_status();
     localparam int unsigned REQUESTS = 40;
