@@ -65,7 +65,7 @@
           foreach (lines[i]) begin
             if (ways[i] >= 0 && due[i] == 0 && int'(addr_bank(lines[i])) == b &&
                 rows[r] == ecc_data_row(lines[i], ways[i])) begin
-              due[i] = tb_cycle + random_range(0, 3);
+              due[i] = tb_cycle + random_range(0, 1);
             end
           end
         end
