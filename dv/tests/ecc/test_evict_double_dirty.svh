@@ -54,8 +54,12 @@
       // An eviction or a CleanInvalid finds the error and must not write the line. The
       // CleanInvalid still completes normally, and memory's stale copy becomes the value.
       writes_before = mem_writes(line);
-      if (round % 3 == 0) begin
+      if (round == 0) begin
         ecc_evict(core, line, way, 32'h2_C100 + round, what);
+      end else if (round % 3 == 0) begin
+        what = {what, ", read racing the eviction"};
+        ecc_evict_racing(core, line, way, 32'h2_C100 + round, (core + 1) % NUM_CORES, 1'b1,
+                         what);
       end else begin
         what = {what, ", CleanInvalid"};
         shadow.reload(addr_line(line), u_mem.read_line(addr_line(line)));

@@ -15,6 +15,36 @@
     end
   endtask
 
+  // The same eviction with a ReadShared of the victim from another core in flight. A read
+  // taken before the loss hits the good copy, and one taken after it must fail, so OKAY
+  // with stale memory data is never allowed.
+  task automatic ecc_evict_racing(input int core, input addr_t victim, input int way,
+                                  input int unsigned tag, input int reader, input bit must_fail,
+                                  input string what);
+    addr_t filler;
+    fl2_tb_req fill;
+    fl2_tb_req read;
+    filler = make_addr(addr_bank(victim), addr_set(victim), tag);
+    ecc_one_way(core, way);
+    set_allow_errors(1'b1);
+    fill = l1_request(core, REQ_LOAD, filler);
+    wait_cycles(random_range(0, 6));
+    read = l1_request(reader, REQ_LOAD, victim);
+    l1_wait_accepted(read);
+    tb_check(!fill.done, $sformatf("%s: the ReadShared of the victim came after the eviction",
+                                   what));
+    directed_wait(fill, 10000, {what, ", filler"});
+    directed_wait(read, 10000, {what, ", racing ReadShared"});
+    tb_check(!fill.error, $sformatf("%s: the filler was answered SLVERR", what));
+    if (must_fail) tb_check(read.error, $sformatf("%s: racing ReadShared answered OKAY", what));
+    $display("%s: racing ReadShared answered %0s", what, read.error ? "SLVERR" : "OKAY");
+    wait_quiet();
+    set_allow_errors(1'b0);
+    l1_drop(core, filler);
+    l1_drop(reader, victim);
+    commit_all_ways();
+  endtask
+
   task automatic test_mem_write_error();
     localparam int unsigned ROUNDS = 4;
     localparam int unsigned WAY = 1;
@@ -45,7 +75,13 @@
       // The eviction writes the line and memory refuses it
       u_mem.add_write_error_line(addr_line(line));
       writes_before = mem_writes(line);
-      ecc_evict(core, line, way, 32'h2_A100 + round, what);
+      if (round < ROUNDS / 2) begin
+        ecc_evict(core, line, way, 32'h2_A100 + round, what);
+      end else begin
+        what = {what, ", read racing the eviction"};
+        ecc_evict_racing(core, line, way, 32'h2_A100 + round, (core + 1) % NUM_CORES, 1'b0,
+                         what);
+      end
       tb_check(mem_writes(line) == writes_before + 1, $sformatf(
                "%s: %0d memory writes of the line, one expected", what,
                mem_writes(line) - writes_before));
