@@ -5,3 +5,4 @@
 -F bank/sva.f
 -F axi/sva.f
 -F regs/sva.f
+-F top/sva.f

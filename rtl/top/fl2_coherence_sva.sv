@@ -1,0 +1,348 @@
+// Coherence invariants of one watched line, bound into fl2_top
+//
+// We watch the line of the first request accepted after reset and follow, from the ACE
+// ports alone, the most each core may hold of it: a read response grants Shared or
+// Unique at its first beat, and a snoop answer, a WriteBack, an Evict or a request that
+// an L1 may only send from Invalid takes it away. The L2 tag entry of the line is
+// mirrored from the tag RAM write port of its bank. Every assertion is a clocked
+// single expression so that the same file runs in Verilator and in the Yosys proofs.
+module fl2_coherence_sva
+  import fl2_pkg::*;
+#(
+    parameter int unsigned PROGRESS_LIMIT = 1000
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [NUM_CORES-1:0] ace_arvalid,
+    input logic [NUM_CORES-1:0] ace_arready,
+    input logic [NUM_CORES-1:0][ACE_ID_W-1:0] ace_arid,
+    input logic [NUM_CORES-1:0][ADDR_W-1:0] ace_araddr,
+    input logic [NUM_CORES-1:0][3:0] ace_arsnoop,
+    input logic [NUM_CORES-1:0][1:0] ace_ardomain,
+    input logic [NUM_CORES-1:0][1:0] ace_arbar,
+    input logic [NUM_CORES-1:0] ace_rvalid,
+    input logic [NUM_CORES-1:0] ace_rready,
+    input logic [NUM_CORES-1:0][ACE_ID_W-1:0] ace_rid,
+    input logic [NUM_CORES-1:0][3:0] ace_rresp,
+    input logic [NUM_CORES-1:0] ace_rlast,
+    input logic [NUM_CORES-1:0] ace_awvalid,
+    input logic [NUM_CORES-1:0] ace_awready,
+    input logic [NUM_CORES-1:0][ADDR_W-1:0] ace_awaddr,
+    input logic [NUM_CORES-1:0][2:0] ace_awsnoop,
+    input logic [NUM_CORES-1:0][1:0] ace_awbar,
+    input logic [NUM_CORES-1:0] ace_bvalid,
+    input logic [NUM_CORES-1:0] ace_bready,
+    input logic [NUM_CORES-1:0] ace_acvalid,
+    input logic [NUM_CORES-1:0] ace_acready,
+    input logic [NUM_CORES-1:0][ADDR_W-1:0] ace_acaddr,
+    input logic [NUM_CORES-1:0][3:0] ace_acsnoop,
+    input logic [NUM_CORES-1:0] ace_crvalid,
+    input logic [NUM_CORES-1:0] ace_crready,
+    input logic [NUM_CORES-1:0][4:0] ace_crresp
+);
+
+  typedef enum logic [1:0] {
+    PERM_NONE,
+    PERM_SHARED,
+    PERM_UNIQUE
+  } perm_e;
+
+  localparam int unsigned IDS = 1 << ACE_ID_W;
+  localparam int unsigned COUNT_W = 5;
+  localparam int unsigned WAIT_W = $clog2(PROGRESS_LIMIT + 1);
+
+  // Handshakes
+  logic [NUM_CORES-1:0] ar_fire;
+  logic [NUM_CORES-1:0] r_fire;
+  logic [NUM_CORES-1:0] aw_fire;
+  logic [NUM_CORES-1:0] b_fire;
+  logic [NUM_CORES-1:0] ac_fire;
+  logic [NUM_CORES-1:0] cr_fire;
+
+  assign ar_fire = ace_arvalid & ace_arready;
+  assign r_fire  = ace_rvalid & ace_rready;
+  assign aw_fire = ace_awvalid & ace_awready;
+  assign b_fire  = ace_bvalid & ace_bready;
+  assign ac_fire = ace_acvalid & ace_acready;
+  assign cr_fire = ace_crvalid & ace_crready;
+
+  // Watched line
+  logic watch_valid_q;
+  line_addr_t watch_line_q;
+  logic first_valid;
+  line_addr_t first_line;
+  line_addr_t watch_line;
+
+  always_comb begin
+    first_valid = 1'b0;
+    first_line  = '0;
+    for (int core = int'(NUM_CORES) - 1; core >= 0; core--) begin
+      if (aw_fire[core]) begin
+        first_valid = 1'b1;
+        first_line  = addr_line(ace_awaddr[core]);
+      end
+      if (ar_fire[core]) begin
+        first_valid = 1'b1;
+        first_line  = addr_line(ace_araddr[core]);
+      end
+    end
+  end
+
+  assign watch_line = watch_valid_q ? watch_line_q : first_line;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      watch_valid_q <= 1'b0;
+      watch_line_q  <= '0;
+    end else if (!watch_valid_q && first_valid) begin
+      watch_valid_q <= 1'b1;
+      watch_line_q  <= first_line;
+    end
+  end
+
+  // Most each core may hold
+  perm_e [NUM_CORES-1:0] perm_q;
+
+  for (genvar core = 0; core < NUM_CORES; core++) begin : gen_core
+    logic [IDS-1:0][COUNT_W-1:0] id_count_q;
+    logic [COUNT_W-1:0] snoop_count_q;
+
+    logic read_q;
+    logic [3:0] read_snoop_q;
+    logic [ACE_ID_W-1:0] read_id_q;
+    logic [COUNT_W-1:0] read_ahead_q;
+    logic read_started_q;
+
+    logic snoop_q;
+    logic [3:0] snoop_kind_q;
+    logic [COUNT_W-1:0] snoop_ahead_q;
+
+    logic ar_watch;
+    logic aw_watch;
+    logic ac_watch;
+    logic r_last_fire;
+    logic r_ours;
+    logic cr_ours;
+    logic from_invalid;
+
+    assign ar_watch = ar_fire[core] && addr_line(ace_araddr[core]) == watch_line;
+    assign aw_watch = aw_fire[core] && addr_line(ace_awaddr[core]) == watch_line;
+    assign ac_watch = ac_fire[core] && addr_line(ace_acaddr[core]) == watch_line;
+    assign r_last_fire = r_fire[core] && ace_rlast[core];
+    assign r_ours = read_q && r_fire[core] && ace_rid[core] == read_id_q && read_ahead_q == '0;
+    assign cr_ours = snoop_q && cr_fire[core] && snoop_ahead_q == '0;
+
+    // Reads and writes an L1 sends only for a line it does not hold
+    logic read_from_invalid;
+    logic write_from_invalid;
+
+    assign read_from_invalid = ace_arbar[core] == '0 &&
+        (ace_arsnoop[core] inside {ARSNOOP_CLEAN_INVALID, ARSNOOP_MAKE_INVALID} ||
+         (ace_arsnoop[core] == ARSNOOP_READ_NOSNOOP && ace_ardomain[core] inside {2'b00, 2'b11}));
+    assign write_from_invalid = ace_awbar[core] == '0 &&
+        ace_awsnoop[core] inside {AWSNOOP_WRITE_NOSNOOP, AWSNOOP_WRITE_BACK, AWSNOOP_EVICT};
+    assign from_invalid = (ar_watch && read_from_invalid) || (aw_watch && write_from_invalid);
+
+    // Outstanding reads per ID and snoops in AC order
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        id_count_q <= '0;
+        snoop_count_q <= '0;
+      end else begin
+        for (int unsigned id = 0; id < IDS; id++) begin
+          id_count_q[id] <= id_count_q[id] +
+              COUNT_W'(ar_fire[core] && ace_arid[core] == ACE_ID_W'(id)) -
+              COUNT_W'(r_last_fire && ace_rid[core] == ACE_ID_W'(id));
+        end
+        snoop_count_q <= snoop_count_q + COUNT_W'(ac_fire[core]) - COUNT_W'(cr_fire[core]);
+      end
+    end
+
+    // The read of the watched line and its place in its ID's order
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        read_q <= 1'b0;
+        read_snoop_q <= '0;
+        read_id_q <= '0;
+        read_ahead_q <= '0;
+        read_started_q <= 1'b0;
+      end else begin
+        if (read_q && r_last_fire && ace_rid[core] == read_id_q) begin
+          if (read_ahead_q == '0) read_q <= 1'b0;
+          else read_ahead_q <= read_ahead_q - 1'b1;
+        end
+        if (r_ours) read_started_q <= !ace_rlast[core];
+        if (ar_watch) begin
+          read_q <= 1'b1;
+          read_snoop_q <= ace_arsnoop[core];
+          read_id_q <= ace_arid[core];
+          read_ahead_q <= id_count_q[ace_arid[core]] -
+              COUNT_W'(r_last_fire && ace_rid[core] == ace_arid[core]);
+          read_started_q <= 1'b0;
+        end
+      end
+    end
+
+    // The snoop of the watched line and its place in AC order
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        snoop_q <= 1'b0;
+        snoop_kind_q <= '0;
+        snoop_ahead_q <= '0;
+      end else begin
+        if (snoop_q && cr_fire[core]) begin
+          if (snoop_ahead_q == '0) snoop_q <= 1'b0;
+          else snoop_ahead_q <= snoop_ahead_q - 1'b1;
+        end
+        if (ac_watch) begin
+          snoop_q <= 1'b1;
+          snoop_kind_q <= ace_acsnoop[core];
+          snoop_ahead_q <= snoop_count_q - COUNT_W'(cr_fire[core]);
+        end
+      end
+    end
+
+    // Grants at the first beat of an OKAY response, losses at the CR and the request
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        perm_q[core] <= PERM_NONE;
+      end else if (r_ours && !read_started_q && ace_rresp[core][1:0] == RESP_OKAY &&
+                   read_snoop_q != ARSNOOP_READ_NOSNOOP &&
+                   read_snoop_q != ARSNOOP_CLEAN_SHARED &&
+                   read_snoop_q != ARSNOOP_CLEAN_INVALID &&
+                   read_snoop_q != ARSNOOP_MAKE_INVALID) begin
+        if (read_snoop_q == ARSNOOP_READ_SHARED && ace_rresp[core][3]) begin
+          perm_q[core] <= PERM_SHARED;
+        end else begin
+          perm_q[core] <= PERM_UNIQUE;
+        end
+      end else if (cr_ours) begin
+        if (!ace_crresp[core][CR_IS_SHARED] || snoop_kind_q == ACSNOOP_CLEAN_INVALID ||
+            snoop_kind_q == ACSNOOP_MAKE_INVALID) begin
+          perm_q[core] <= PERM_NONE;
+        end else if (perm_q[core] == PERM_UNIQUE && (snoop_kind_q == ACSNOOP_READ_SHARED ||
+                                                     ace_crresp[core][CR_PASS_DIRTY])) begin
+          perm_q[core] <= PERM_SHARED;
+        end
+      end else if (from_invalid) begin
+        perm_q[core] <= PERM_NONE;
+      end
+    end
+
+    // Cycles since the last completion while requests are outstanding
+    logic [WAIT_W-1:0] wait_q;
+    logic [COUNT_W-1:0] outstanding_q;
+    logic done;
+
+    assign done = r_last_fire || b_fire[core];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        outstanding_q <= '0;
+        wait_q <= '0;
+      end else begin
+        outstanding_q <= outstanding_q + COUNT_W'(ar_fire[core]) + COUNT_W'(aw_fire[core]) -
+            COUNT_W'(done);
+        if (outstanding_q == '0 || done) wait_q <= '0;
+        else if (wait_q != '1) wait_q <= wait_q + 1'b1;
+      end
+    end
+  end
+
+  // Tag entry of the watched line, mirrored from the tag RAM write port of its bank
+  tag_row_t row_q;
+  logic [NUM_BANKS-1:0] row_write;
+  logic [NUM_BANKS-1:0][TAG_ROW_W-1:0] row_data;
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : gen_tap
+    assign row_write[bank] = gen_bank[bank].u_bank.u_array_ctrl.tag_ram_wr_en &&
+        gen_bank[bank].u_bank.u_array_ctrl.tag_ram_wr_set == addr_set(
+        {watch_line, 6'd0}
+    ) && bank_idx_t'(bank) == addr_bank(
+        {watch_line, 6'd0}
+    );
+    assign row_data[bank] = gen_bank[bank].u_bank.u_array_ctrl.tag_ram_wdata;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      row_q <= '0;
+    end else begin
+      for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+        if (row_write[bank]) begin
+          for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+            row_q[way] <= row_data[bank][way*TAG_CODE_W+:TAG_ENTRY_W];
+          end
+        end
+      end
+    end
+  end
+
+  core_mask_t holders;
+
+  always_comb begin
+    holders = '0;
+    for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+      if (row_q[way].valid && row_q[way].tag == addr_tag({watch_line, 6'd0})) begin
+        holders |= row_q[way].holders;
+      end
+    end
+  end
+
+  // Invariants
+  for (genvar core = 0; core < NUM_CORES; core++) begin : gen_check
+    logic others_hold;
+
+    always_comb begin
+      others_hold = 1'b0;
+      for (int unsigned other = 0; other < NUM_CORES; other++) begin
+        if (other != core && perm_q[other] != PERM_NONE) others_hold = 1'b1;
+      end
+    end
+
+    sva_single_writer :
+    assert property (@(posedge clk) !rst_n || perm_q[core] != PERM_UNIQUE || !others_hold)
+    else $error("core %0d may write the watched line while another core holds it", core);
+
+    sva_inclusion :
+    assert property (@(posedge clk) !rst_n || perm_q[core] == PERM_NONE || holders[core])
+    else $error("core %0d may hold the watched line without its holder bit in the L2", core);
+
+    sva_progress :
+    assert property (@(posedge clk) !rst_n || gen_core[core].wait_q < WAIT_W'(PROGRESS_LIMIT))
+    else $error("core %0d has a request outstanding for %0d cycles", core, PROGRESS_LIMIT);
+  end
+
+endmodule
+
+bind fl2_top fl2_coherence_sva u_coherence_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .ace_arvalid(ace_arvalid),
+    .ace_arready(ace_arready),
+    .ace_arid(ace_arid),
+    .ace_araddr(ace_araddr),
+    .ace_arsnoop(ace_arsnoop),
+    .ace_ardomain(ace_ardomain),
+    .ace_arbar(ace_arbar),
+    .ace_rvalid(ace_rvalid),
+    .ace_rready(ace_rready),
+    .ace_rid(ace_rid),
+    .ace_rresp(ace_rresp),
+    .ace_rlast(ace_rlast),
+    .ace_awvalid(ace_awvalid),
+    .ace_awready(ace_awready),
+    .ace_awaddr(ace_awaddr),
+    .ace_awsnoop(ace_awsnoop),
+    .ace_awbar(ace_awbar),
+    .ace_bvalid(ace_bvalid),
+    .ace_bready(ace_bready),
+    .ace_acvalid(ace_acvalid),
+    .ace_acready(ace_acready),
+    .ace_acaddr(ace_acaddr),
+    .ace_acsnoop(ace_acsnoop),
+    .ace_crvalid(ace_crvalid),
+    .ace_crready(ace_crready),
+    .ace_crresp(ace_crresp)
+);

@@ -1,0 +1,2 @@
+// top-level assertion checkers, bound from the testbench
+fl2_coherence_sva.sv
