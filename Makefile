@@ -16,7 +16,7 @@ export TMPDIR := /tmp
 
 $(shell mkdir -p $(BUILD_DIR)/unit-logs)
 
-.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top soak model synth perf-latency perf-bandwidth perf-stream mutants help
+.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top soak model synth perf-latency perf-bandwidth perf-stream mutants formal help
 
 all: lint elab test
 
@@ -30,6 +30,7 @@ help:
 	@echo "make mutants         planted one-line faults against their tests"
 	@echo "make soak   every random and use case 1 test on 20 seeds, both builds (not part of CI)"
 	@echo "make model  Murphi protocol models (not part of CI)"
+	@echo "make formal SymbiYosys proofs of the coherence invariants on the formal build (not part of CI)"
 	@echo "make synth  full-size synthesis of the large build and slow-corner timing (not part of CI)"
 
 lint: lint-verilator lint-slang
@@ -89,6 +90,24 @@ soak:
 
 model:
 	$(MAKE) --no-print-directory -C model
+
+# Every proof runs even when one fails. Anything but PASS in a task's status file, a
+# missing one included, fails the target.
+FORMAL_TASKS ?= prove cover
+FORMAL_DIR := $(abspath $(BUILD_DIR))/formal
+FORMAL_JOBS ?= 2
+
+formal:
+	@mkdir -p $(FORMAL_DIR)
+	@cd dv/formal && printf '%s\n' $(FORMAL_TASKS) | xargs -P $(FORMAL_JOBS) -I{} \
+	  sh -c 'sby -f -d $(FORMAL_DIR)/{} coherence.sby {} > $(FORMAL_DIR)/{}.log 2>&1; true'
+	@failed=0; \
+	for task in $(FORMAL_TASKS); do \
+	  status=$$(cat $(FORMAL_DIR)/$$task/status 2>/dev/null || echo "NO STATUS"); \
+	  echo "formal $$task: $$status, log $(FORMAL_DIR)/$$task.log"; \
+	  case "$$status" in PASS*) ;; *) failed=1 ;; esac; \
+	done; \
+	exit $$failed
 
 synth:
 	@mkdir -p $(SYNTH_OUT)
