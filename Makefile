@@ -16,7 +16,7 @@ export TMPDIR := /tmp
 
 $(shell mkdir -p $(BUILD_DIR)/unit-logs)
 
-.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top soak model synth perf-latency perf-bandwidth perf-stream mutants formal help
+.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top soak model synth perf-latency perf-bandwidth perf-stream mutants formal formal-walk help
 
 all: lint elab test
 
@@ -93,11 +93,13 @@ model:
 
 # Every proof runs even when one fails. Anything but PASS in a task's status file, a
 # missing one included, fails the target.
-FORMAL_TASKS ?= prove cover
+FORMAL_TASKS ?= prove cover deep
 FORMAL_DIR := $(abspath $(BUILD_DIR))/formal
 FORMAL_JOBS ?= 2
 
-formal:
+FORMAL_WALK_SEEDS ?= 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16 17 18 19 20
+
+formal: formal-walk
 	@mkdir -p $(FORMAL_DIR)
 	@cd dv/formal && printf '%s\n' $(FORMAL_TASKS) | xargs -P $(FORMAL_JOBS) -I{} \
 	  sh -c 'sby -f -d $(FORMAL_DIR)/{} coherence.sby {} > $(FORMAL_DIR)/{}.log 2>&1; true'
@@ -106,6 +108,23 @@ formal:
 	  status=$$(cat $(FORMAL_DIR)/$$task/status 2>/dev/null || echo "NO STATUS"); \
 	  echo "formal $$task: $$status, log $(FORMAL_DIR)/$$task.log"; \
 	  case "$$status" in PASS*) ;; *) failed=1 ;; esac; \
+	done; \
+	exit $$failed
+
+# The proof harness driven at random in Verilator, for behaviour deeper than the proofs
+formal-walk:
+	@mkdir -p $(FORMAL_DIR)/walk
+	cd dv/formal && verilator --binary --assert -Wno-fatal -Wno-lint -Wno-style \
+	  --top-module fl2_fv_walk -Mdir $(FORMAL_DIR)/walk -F fl2_fv.f fl2_fv_walk.sv -j 2 \
+	  > $(FORMAL_DIR)/walk/build.log 2>&1 || { tail -20 $(FORMAL_DIR)/walk/build.log; exit 1; }
+	@failed=0; \
+	for seed in $(FORMAL_WALK_SEEDS); do \
+	  if $(FORMAL_DIR)/walk/Vfl2_fv_walk +seed=$$seed > $(FORMAL_DIR)/walk/seed$$seed.log 2>&1 && \
+	     grep -q '^walk seed' $(FORMAL_DIR)/walk/seed$$seed.log; then \
+	    grep '^walk seed' $(FORMAL_DIR)/walk/seed$$seed.log; \
+	  else \
+	    echo "walk seed $$seed: FAIL"; grep -m3 'Error\|Assertion\|Fatal' $(FORMAL_DIR)/walk/seed$$seed.log; failed=1; \
+	  fi; \
 	done; \
 	exit $$failed
 

@@ -93,6 +93,7 @@ module fl2_fv_l1
     output logic nosnoop_done,
     output logic [7:0] nosnoop_value,
     output logic read_beat,
+    output logic read_nosnoop,
     output logic write_pending,
     output logic busy,
     output logic [7:0] busy_cycles
@@ -461,6 +462,7 @@ module fl2_fv_l1
   assign read_beat = tx_q == TX_R && r_fire && r_count_q[BEAT_IDX_W-1:0] == watch_beat &&
       op_q inside {OP_READ_SHARED, OP_READ_UNIQUE, OP_READ_NOSNOOP} &&
       rresp[1:0] == RESP_OKAY;
+  assign read_nosnoop = op_q == OP_READ_NOSNOOP;
   assign write_pending = write_outstanding || nosnoop_write;
 
   // Request age, from the handshake to the last response beat
@@ -500,7 +502,7 @@ module fl2_fv_l1
     end
   end
 
-  always_comb begin
+  always @(posedge clk) begin
     if (rst_n) begin
       assume (r_stall_q < 4'(STALL_LIMIT));
       assume (b_stall_q < 4'(STALL_LIMIT));

@@ -217,7 +217,7 @@ module fl2_fv_mem
   end
 
   // AXI lets a slave take any time, so the proofs of progress bound it here
-  always_comb begin
+  always @(posedge clk) begin
     if (rst_n) begin
       assume (r_wait_q < 4'(STALL_LIMIT));
       assume (ar_stall_q < 4'(STALL_LIMIT));
@@ -228,7 +228,7 @@ module fl2_fv_mem
   end
 
   // A pending read answers an ID it holds, so the choice of ID is not left idle
-  always_comb begin
+  always @(posedge clk) begin
     if (rst_n && choose_start && !burst_q) assume (rd_valid_q[choose_rid]);
   end
 

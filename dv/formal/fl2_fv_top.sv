@@ -272,6 +272,7 @@ module fl2_fv_top
   logic [NUM_CORES-1:0][7:0] l1_nosnoop_value;
   logic [NUM_CORES-1:0] l1_nosnoop_issue;
   logic [NUM_CORES-1:0] l1_read_beat;
+  logic [NUM_CORES-1:0] l1_read_nosnoop;
   logic [NUM_CORES-1:0] l1_write_pending;
   logic [NUM_CORES-1:0] l1_busy;
   logic [NUM_CORES-1:0][7:0] l1_busy_cycles;
@@ -354,6 +355,7 @@ module fl2_fv_top
         .nosnoop_done(l1_nosnoop_done[core]),
         .nosnoop_value(l1_nosnoop_value[core]),
         .read_beat(l1_read_beat[core]),
+        .read_nosnoop(l1_read_nosnoop[core]),
         .write_pending(l1_write_pending[core]),
         .busy(l1_busy[core]),
         .busy_cycles(l1_busy_cycles[core])
@@ -438,7 +440,7 @@ module fl2_fv_top
 
   // One new value per cycle, and none while a WriteNoSnoop of the line is outstanding,
   // because its place among the other writes is chosen inside the bank
-  always_comb begin
+  always @(posedge clk) begin
     if (rst_n) begin
       assume ($countones({l1_store, l1_nosnoop_issue}) <= 1);
       assume (!(nosnoop_pending && (l1_store != '0 || l1_nosnoop_issue != '0)));
@@ -512,10 +514,22 @@ module fl2_fv_top
     logic [7:0] read_value;
     logic other_holds;
 
-    assign read_value  = ace_rdata[core][watch_offset[3:0]*8+:8];
+    assign read_value = ace_rdata[core][watch_offset[3:0]*8+:8];
+
+    // A ReadNoSnoop holds nothing, so a write may pass it once the bank has read the
+    // line, and it may return any value that was the last one after its AR
+    logic [7:0] floor_q;
+    logic read_current;
+
+    always_ff @(posedge clk) begin
+      if (ace_arvalid[core] && ace_arready[core]) floor_q <= golden_q;
+    end
+
+    assign read_current = l1_read_nosnoop[core] ?
+        read_value - floor_q <= golden_q - floor_q : read_value == golden_q;
     assign other_holds = l1_state[NUM_CORES-1-core] != L1_I;
 
-    always_comb begin
+    always @(posedge clk) begin
       if (rst_n) begin
         // Single writer
         if (l1_state[core] inside {L1_UC, L1_UD}) single_writer : assert (!other_holds);
@@ -530,17 +544,16 @@ module fl2_fv_top
                               (nosnoop_pending && l1_value[core] == nosnoop_value));
         end
         if (l1_read_beat[core]) begin
-          data_read :
-          assert (read_value == golden_q || (nosnoop_pending && read_value == nosnoop_value));
+          data_read : assert (read_current || (nosnoop_pending && read_value == nosnoop_value));
         end
 
         // Progress
-        progress : assert (l1_busy_cycles[core] <= 8'(PROGRESS_LIMIT));
+        progress : assert (l1_busy_cycles[core] < 8'(PROGRESS_LIMIT));
       end
     end
   end
 
-  always_comb begin
+  always @(posedge clk) begin
     if (rst_n) begin
       // Memory writes only newer values, once each
       if (memory_write_watched) begin
@@ -558,7 +571,7 @@ module fl2_fv_top
   end
 
   // Events the proofs must be able to reach
-  always_comb begin
+  always @(posedge clk) begin
     if (rst_n) begin
       cover_read : cover (l1_read_beat[0]);
       cover_shared : cover (l1_state[0] == L1_SC && l1_state[1] == L1_SC);

@@ -1,0 +1,168 @@
+// Random walk of the proof harness in Verilator, past the depth the solver reaches
+module fl2_fv_walk;
+  import fl2_pkg::*;
+
+  localparam int unsigned STALL_LIMIT = 4;
+
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+
+  int unsigned seed;
+  int unsigned cycles;
+  int unsigned cycle = 0;
+
+  logic [NUM_CORES-1:0] issue;
+  op_e [NUM_CORES-1:0] op;
+  logic [NUM_CORES-1:0] store;
+  logic [NUM_CORES-1:0] drop;
+  logic [NUM_CORES-1:0] keep;
+  logic [NUM_CORES-1:0] pass;
+  logic [NUM_CORES-1:0] data;
+  logic [NUM_CORES-1:0] answer;
+  logic [NUM_CORES-1:0] ack;
+  logic [NUM_CORES-1:0] rready;
+  logic [NUM_CORES-1:0] bready;
+  logic [NUM_CORES-1:0] acready;
+  logic [NUM_CORES-1:0][BEAT_BYTES-1:0] wstrb;
+  logic arready;
+  logic start;
+  logic [MEM_ID_W-1:0] rid;
+  logic awready;
+  logic wready;
+  logic bvalid;
+  line_addr_t watch_line;
+  logic [7:0] memory_value;
+
+  fl2_fv_top u_harness (
+      .clk(clk),
+      .watch_line_in(watch_line),
+      .memory_value_in(memory_value),
+      .choose_issue(issue),
+      .choose_op(op),
+      .choose_store(store),
+      .choose_drop(drop),
+      .choose_keep(keep),
+      .choose_pass(pass),
+      .choose_data(data),
+      .choose_answer(answer),
+      .choose_ack(ack),
+      .choose_rready(rready),
+      .choose_bready(bready),
+      .choose_acready(acready),
+      .choose_wstrb(wstrb),
+      .choose_arready(arready),
+      .choose_start(start),
+      .choose_rid(rid),
+      .choose_awready(awready),
+      .choose_wready(wready),
+      .choose_bvalid(bvalid)
+  );
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
+    void'($urandom(seed));
+    watch_line   = line_addr_t'($urandom);
+    memory_value = 8'($urandom);
+  end
+
+  // Stall counters of the harness, so the walk keeps to the assumed bounds
+  logic [NUM_CORES-1:0] late_answer;
+  logic [NUM_CORES-1:0] late_ack;
+  logic [NUM_CORES-1:0] late_r;
+  logic [NUM_CORES-1:0] late_b;
+  logic [NUM_CORES-1:0] late_ac;
+  logic [NUM_CORES-1:0] filling;
+  logic [NUM_CORES-1:0] idle;
+
+  for (genvar core = 0; core < NUM_CORES; core++) begin : gen_late
+    assign late_answer[core] = u_harness.gen_l1[core].u_l1.cr_wait_q >= STALL_LIMIT - 2;
+    assign late_ack[core] = u_harness.gen_l1[core].u_l1.ack_wait_q >= STALL_LIMIT - 2;
+    assign late_r[core] = u_harness.gen_l1[core].u_l1.r_stall_q >= STALL_LIMIT - 2;
+    assign late_b[core] = u_harness.gen_l1[core].u_l1.b_stall_q >= STALL_LIMIT - 2;
+    assign late_ac[core] = u_harness.gen_l1[core].u_l1.ac_stall_q >= STALL_LIMIT - 2;
+    assign filling[core] = u_harness.gen_l1[core].u_l1.tx_q == 3'd2;
+    assign idle[core] = u_harness.gen_l1[core].u_l1.tx_q == 3'd0;
+  end
+
+  // Choices change between edges
+  always @(negedge clk) begin
+    for (int unsigned core = 0; core < NUM_CORES; core++) begin
+      issue[core] = $urandom_range(3) == 0;
+      op[core] = op_e'($urandom_range(11));
+      store[core] = $urandom_range(2) == 0;
+      drop[core] = $urandom_range(15) == 0;
+      keep[core] = 1'($urandom);
+      pass[core] = 1'($urandom);
+      data[core] = 1'($urandom);
+      answer[core] = 1'($urandom) || late_answer[core];
+      ack[core] = 1'($urandom) || late_ack[core];
+      rready[core] = 1'($urandom) || late_r[core];
+      bready[core] = 1'($urandom) || late_b[core];
+      acready[core] = 1'($urandom) || late_ac[core];
+      wstrb[core] = BEAT_BYTES'($urandom);
+    end
+
+    // New values one at a time, and none around a WriteNoSnoop
+    for (int unsigned core = 0; core < NUM_CORES; core++) begin
+      if (op[core] == OP_WRITE_NOSNOOP && !idle[NUM_CORES-1-core]) issue[core] = 1'b0;
+    end
+    if (issue[0] && issue[1] && (op[0] == OP_WRITE_NOSNOOP || op[1] == OP_WRITE_NOSNOOP)) begin
+      issue[1] = 1'b0;
+    end
+    if ((issue[0] && op[0] == OP_WRITE_NOSNOOP) || (issue[1] && op[1] == OP_WRITE_NOSNOOP)) begin
+      store = '0;
+    end
+    if (u_harness.nosnoop_pending) begin
+      issue = '0;
+      store = '0;
+    end
+    if (store[0] && store[1]) store[1] = 1'b0;
+    if (filling != '0) store = '0;
+
+    arready = 1'($urandom) || u_harness.u_mem.ar_stall_q >= STALL_LIMIT - 2;
+    awready = 1'($urandom) || u_harness.u_mem.aw_stall_q >= STALL_LIMIT - 2;
+    wready = 1'($urandom) || u_harness.u_mem.w_stall_q >= STALL_LIMIT - 2;
+    bvalid = 1'($urandom) || u_harness.u_mem.b_wait_q >= STALL_LIMIT - 2;
+    rid = MEM_ID_W'($urandom);
+    start = 1'($urandom) && u_harness.u_mem.rd_valid_q[rid];
+    if (!start && u_harness.u_mem.r_wait_q >= STALL_LIMIT - 2) begin
+      for (int unsigned id = 0; id < (1 << MEM_ID_W); id++) begin
+        if (u_harness.u_mem.rd_valid_q[id]) begin
+          rid   = MEM_ID_W'(id);
+          start = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Events the walk reached
+  int unsigned reads = 0;
+  int unsigned snoops = 0;
+  int unsigned memory_writes = 0;
+  int unsigned both_shared = 0;
+  int unsigned longest = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (u_harness.l1_read_beat != '0) reads <= reads + 1;
+    if ((u_harness.ace_acvalid & u_harness.ace_acready) != '0) snoops <= snoops + 1;
+    if (u_harness.memory_write_watched) memory_writes <= memory_writes + 1;
+    for (int unsigned core = 0; core < NUM_CORES; core++) begin
+      if (u_harness.l1_busy_cycles[core] > longest) longest <= u_harness.l1_busy_cycles[core];
+    end
+    if (u_harness.l1_state[0] == 3'd1 && u_harness.l1_state[1] == 3'd1) begin
+      both_shared <= both_shared + 1;
+    end
+    if (cycle == cycles) begin
+      $display(
+          {"walk seed %0d: %0d cycles, %0d reads of the byte, %0d snoops, %0d memory writes, ",
+           "longest request %0d cycles"}, seed, cycle, reads, snoops, memory_writes, longest + 1);
+      if (reads == 0 || snoops == 0 || memory_writes == 0 || both_shared == 0) begin
+        $fatal(1, "walk seed %0d reached too little", seed);
+      end
+      $finish;
+    end
+  end
+
+endmodule
