@@ -478,12 +478,12 @@ module fl2_fv_top
   always_comb begin
     line_in_flight = 1'b0;
     for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
-      if (u_dut.gen_bank[0].u_bank.u_mshr.state[m] != M_FREE &&
-          (u_dut.gen_bank[0].u_bank.u_mshr.line[m] == watch_line ||
-           (u_dut.gen_bank[0].u_bank.u_mshr.victim[m] &&
-            u_dut.gen_bank[0].u_bank.u_mshr.victim_tag[m] == addr_tag(
+      if (u_dut.gen_bank[0].u_bank.u_mshr.u_entries.state[m] != M_FREE &&
+          (u_dut.gen_bank[0].u_bank.u_mshr.u_entries.line[m] == watch_line ||
+           (u_dut.gen_bank[0].u_bank.u_mshr.u_entries.victim[m] &&
+            u_dut.gen_bank[0].u_bank.u_mshr.u_entries.victim_tag[m] == addr_tag(
               watch_addr
-          ) && u_dut.gen_bank[0].u_bank.u_mshr.line[m][SET_W-1:0] == addr_set(
+          ) && u_dut.gen_bank[0].u_bank.u_mshr.u_entries.line[m][SET_W-1:0] == addr_set(
               watch_addr
           )))) begin
         line_in_flight = 1'b1;

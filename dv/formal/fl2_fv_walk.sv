@@ -155,9 +155,9 @@ module fl2_fv_walk;
       both_shared <= both_shared + 1;
     end
     if (cycle == cycles) begin
-      $display(
-          {"walk seed %0d: %0d cycles, %0d reads of the byte, %0d snoops, %0d memory writes, ",
-           "longest request %0d cycles"}, seed, cycle, reads, snoops, memory_writes, longest + 1);
+      $write("walk seed %0d: %0d cycles, %0d reads of the byte, ", seed, cycle, reads);
+      $display("%0d snoops, %0d memory writes, longest request %0d cycles", snoops, memory_writes,
+               longest + 1);
       if (reads == 0 || snoops == 0 || memory_writes == 0 || both_shared == 0) begin
         $fatal(1, "walk seed %0d reached too little", seed);
       end
