@@ -31,6 +31,7 @@ help:
 	@echo "make soak   every random and use case 1 test on 20 seeds, both builds (not part of CI)"
 	@echo "make model  Murphi protocol models (not part of CI)"
 	@echo "make formal SymbiYosys proofs of the coherence invariants on the formal build (not part of CI)"
+	@echo "make formal-walk     the proof harness driven at random in Verilator (part of make formal)"
 	@echo "make synth  full-size synthesis of the large build and slow-corner timing (not part of CI)"
 
 lint: lint-verilator lint-slang
@@ -123,7 +124,8 @@ formal-walk:
 	     grep -q '^walk seed' $(FORMAL_DIR)/walk/seed$$seed.log; then \
 	    grep '^walk seed' $(FORMAL_DIR)/walk/seed$$seed.log; \
 	  else \
-	    echo "walk seed $$seed: FAIL"; grep -m3 'Error\|Assertion\|Fatal' $(FORMAL_DIR)/walk/seed$$seed.log; failed=1; \
+	    echo "walk seed $$seed: FAIL"; failed=1; \
+	    grep -m3 'Error\|Assertion\|Fatal' $(FORMAL_DIR)/walk/seed$$seed.log || true; \
 	  fi; \
 	done; \
 	exit $$failed

@@ -514,6 +514,94 @@ must have dropped a UniqueClean line silently, clears the owner. When AC and
 the first R beat of the same line fall in one cycle, AC goes and the read
 response is discarded and replayed.
 
+Formal proofs
+-------------
+
+The proofs run SymbiYosys on the formal build (one bank, two cores, four
+sets, four ways, four MSHRs) inside a harness, ``dv/formal/fl2_fv_top.sv``.
+The harness puts two abstract L1s and an AXI4 memory around ``fl2_top`` and
+leaves every choice they make to free inputs. An L1 keeps the real ACE state
+of one watched line and the value of one watched byte in it. It picks any
+request that ACE and the L1 obligations of the interface specification allow
+from its state, stores, drops clean lines silently, answers snoops after a
+free delay with any legal end state, and stalls its ready signals. The memory
+keeps only the watched byte, accepts and answers with free delays and
+returns reads in any order across IDs. The L1s touch only the watched line,
+whose address is free but fixed for a run.
+
+We number the values of the watched byte. Every store and every
+WriteNoSnoop takes the next number, so a value read anywhere names the write
+that made it. For example, if memory starts with 0x40, the first store writes
+0x41, and a later memory write of 0x41 while memory already holds 0x41 is a
+duplicate. Bytes other than the watched one are always zero, and the
+watched byte is a constant of the harness (byte 39, in beat 2), which lets
+the solver fold the other 63 byte lanes away. The design handles every lane
+the same way apart from the beat order. The data arrays
+start at zero instead of at random values, because a line is always written
+before it is read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Property
+     - Statement
+   * - Single writer
+     - While one L1 holds the line UniqueClean or UniqueDirty, the other
+       holds it Invalid.
+   * - Inclusion
+     - An L1 that holds the line finds it valid in the L2 tag array with its
+       own holder bit set. The tag array is read through a hierarchical
+       reference, and the victim of an eviction keeps its entry until the
+       eviction ends, so no exception is needed.
+   * - Data
+     - Every held copy and every read beat carrying the watched byte has the
+       last written value. While a WriteNoSnoop of the line is outstanding,
+       its new value is accepted too.
+   * - Memory writes
+     - A memory write of the line carries a value newer than memory holds and
+       no newer than the last one handed out, so a value is never written
+       twice.
+   * - Memory current
+     - With no dirty L1 copy, no L1 write of the line in flight, the L2 entry
+       clean, no MSHR or write-back entry on the line and no memory write of
+       it in flight, memory holds the last written value.
+   * - Progress
+     - Every accepted request gets its last beat within the bound in the
+       Performance limits of the interface specification.
+
+The environment rules are ``assume`` statements next to the counters they
+use, each with the ACE or AXI rule it states. Two of them narrow the
+environment on purpose. Only one new value is handed out per cycle, and no
+L1 stores or sends another WriteNoSnoop while a WriteNoSnoop of the line is
+outstanding, because the bank alone decides where such a write falls among
+the others and the harness could not name the last value otherwise. The L1s
+never send MakeInvalid, because it discards the last written value.
+
+The solver reaches only a few tens of cycles of this design, while the first
+read of the watched byte completes at cycle 29 at the earliest. We therefore
+also drive the harness at random in Verilator (``dv/formal/fl2_fv_walk.sv``).
+The walk makes the same choices as the free inputs, keeps to the assumed
+bounds by reading the harness counters, and runs every harness assertion and
+the bound checker for 20,000 cycles a seed. It is not a proof, but it reaches
+the two-core cases that the proofs do not. For example, it found that a
+ReadNoSnoop may legally return a value older than the last one written,
+because the read holds nothing once the bank has read the line, so the data
+rule for ReadNoSnoop accepts any value that was the last one after its AR.
+
+The same single-writer, inclusion and progress rules are also written from
+the ACE ports alone in ``fl2_coherence_sva``, bound into ``fl2_top``. It
+watches the line of the first request after reset and follows the most each
+core may hold. A read response grants Shared or Unique at its first beat, and
+a snoop answer, a WriteBack, an Evict or a request that an L1 may only send
+from Invalid takes it away. The L2 entry of the line is mirrored from the tag
+RAM write port. The checker runs in every top-level test, and in the proofs
+and the walk next to the harness properties. Its progress rule only asks for a
+completion at least every 1,000 cycles while requests are outstanding, which
+suits the 20 to 60 cycle memory of the testbench. The data and memory
+properties have no port-level twin, because an L1 store is silent and only
+the harness sees it.
+
 Reconfiguration and maintenance
 -------------------------------
 

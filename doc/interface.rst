@@ -1782,6 +1782,13 @@ The test signals it measures are ``ace_rvalid`` with ``ace_rready`` held high.
      - Same traffic, beats per cycle compared with the same seed without
        retirement
      - At most 15% lower
+   * - Progress, formal build
+     - Two cores on one line, every request shape of the ACE subset except
+       unsupported ones. Memory accepts AR, AW and W and starts a read or a
+       B within 3 cycles of being able to. Each L1 raises RREADY, BREADY
+       and ACREADY, gives its CR and its RACK or WACK within 3 cycles.
+     - Last beat of every accepted request (R with RLAST, or B) within 128
+       cycles of its AR or AW handshake
 
 Retiring a fully dirty way of the large build writes 1,024 beats on the one
 AXI W channel, so the 2,000-cycle limit holds only if the traffic itself uses

@@ -142,12 +142,20 @@ module fl2_fv_walk;
   int unsigned memory_writes = 0;
   int unsigned both_shared = 0;
   int unsigned longest = 0;
+  int unsigned crossed = 0;
+  logic [NUM_CORES-1:0] crossing;
+
+  for (genvar core = 0; core < NUM_CORES; core++) begin : gen_crossing
+    assign crossing[core] = u_harness.gen_l1[core].u_l1.write_outstanding &&
+        u_harness.ace_crvalid[core] && u_harness.ace_crready[core];
+  end
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (u_harness.l1_read_beat != '0) reads <= reads + 1;
     if ((u_harness.ace_acvalid & u_harness.ace_acready) != '0) snoops <= snoops + 1;
     if (u_harness.memory_write_watched) memory_writes <= memory_writes + 1;
+    if (crossing != '0) crossed <= crossed + 1;
     for (int unsigned core = 0; core < NUM_CORES; core++) begin
       if (u_harness.l1_busy_cycles[core] > longest) longest <= u_harness.l1_busy_cycles[core];
     end
@@ -156,9 +164,9 @@ module fl2_fv_walk;
     end
     if (cycle == cycles) begin
       $write("walk seed %0d: %0d cycles, %0d reads of the byte, ", seed, cycle, reads);
-      $display("%0d snoops, %0d memory writes, longest request %0d cycles", snoops, memory_writes,
-               longest + 1);
-      if (reads == 0 || snoops == 0 || memory_writes == 0 || both_shared == 0) begin
+      $write("%0d snoops, %0d of them crossing a write-back, ", snoops, crossed);
+      $display("%0d memory writes, longest request %0d cycles", memory_writes, longest + 1);
+      if (reads == 0 || snoops == 0 || crossed == 0 || memory_writes == 0 || both_shared == 0) begin
         $fatal(1, "walk seed %0d reached too little", seed);
       end
       $finish;

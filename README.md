@@ -78,6 +78,7 @@ make -k -j4 --output-sync=target lint elab test
 | `make mutants` | 30 planted one-line RTL faults, each applied to a copy of the RTL and run against its test (not in CI yet, see the known issues) |
 | `make synth` | full-size synthesis of the large build and slow-corner timing (not in CI, about 40 minutes) |
 | `make model` | the Murphi models of the protocol and the bank pipeline (not in CI, needs the Debian package rumur) |
+| `make formal` | SymbiYosys proofs of the coherence invariants on the formal build and a random walk of the proof harness (not in CI, up to about three and a half hours, fails today, see Formal proofs below) |
 
 `.ci/run` took 9 minutes on an otherwise idle 8-core machine. The tools are Verilator 5.052, slang, Yosys with its slang frontend, OpenSTA and the IHP
 SG13G2 PDK under `$PDK_ROOT`.
@@ -92,6 +93,40 @@ SG13G2 PDK under `$PDK_ROOT`.
 | streaming misses, large build | none stated | 25 lines per 100 cycles, memory R channel busy 100% | `make perf-stream` |
 | worst setup slack, large build, slow corner, 12.5 ns | at least 0 ns | -4.71 ns (not met) | `make synth` |
 | cells, flops, SRAM macros, area (large build) | none stated | 612,838 cells, 95,929 flops, 120 macros, 24.0 mm2 | `make synth` |
+
+## Formal proofs
+
+`make formal` runs the SymbiYosys tasks of `dv/formal/coherence.sby` on the formal build
+and, first, `make formal-walk`, which drives the same harness at random in Verilator. It
+fails on any task whose status is not PASS, a missing status included. The harness and its
+assumptions are described in `doc/architecture.rst` (Formal proofs). Every property below
+is checked by every task, and the bound checker `fl2_coherence_sva` is checked with them.
+
+| task | engine | depth | result | run time |
+|---|---|---|---|---|
+| `prove` | smtbmc yices, bounded | 28 cycles | no result: steps 0 to 21 passed, then stopped by its time-out | 100 minutes |
+| `deep` | abc bmc3, bounded | 60 cycles | no result: frames 0 to 22 passed, then stopped to free memory for other runs | 20 minutes to frame 22 |
+| `cover` | smtbmc yices, cover | 30 cycles | not run to the end | |
+| `formal-walk` | Verilator, 20 seeds of 20,000 cycles | | pass | 2 minutes with the build |
+
+| property | harness assertion | bound checker | bounded proof | walk |
+|---|---|---|---|---|
+| single writer | `single_writer` | `sva_single_writer` | steps 0 to 21 only | pass |
+| inclusion | `inclusion` | `sva_inclusion` | steps 0 to 21 only | pass |
+| data held and read | `data_held`, `data_read` | none | steps 0 to 21 only | pass |
+| memory written only with a newer value | `memory_newer` | none | steps 0 to 21 only | pass |
+| memory current when nothing is dirty | `memory_current` | none | steps 0 to 21 only | pass |
+| progress within 128 cycles | `progress` | `sva_progress` (1,000 cycles, simulation only) | not reached, the depth is below the bound | pass, longest request 78 cycles |
+
+The `prove` and `deep` runs were made on a shared machine at a load of about 20 on 8 cores,
+with the harness as first committed and the RTL before the MSHR was split into
+`fl2_mshr_entries` and `fl2_mshr_stage`. The ReadNoSnoop data rule, the sampling of the
+assertions at the clock edge and the split RTL have only been through the walk. Each step
+of `prove` past step 18 took several minutes. The watched byte is read at cycle 29 at the
+earliest (one miss with every ready high), so the bounded proofs cover reset,
+initialisation and the first requests, not a completed transaction. The walk reaches about
+400 reads, 430 snoops (about 40 of them crossing a WriteBack or WriteClean) and 110 memory
+writes of the line per seed and is the only check of the two-core cases so far.
 
 ## Known issues
 
@@ -108,4 +143,8 @@ but do not fail it. The other known issues are:
 | a data double-bit error in an L2-dirty line found by an eviction or a clean | the line is written to memory as read, without an error, because the lost-line list is not built (found by reading the write-back path, no test yet) |
 | wake-up of a miss waiting for a way | such a miss is woken by any release in its set, except while its port has another request waiting on the same MSHR for that MSHR's line (a line waiter, a merged reader or a WriteNoSnoop being prepared); it then waits for that MSHR to end, which can be a whole memory read longer (found by the bank unit random tests) |
 | mutation testing | `make mutants` fails: of the 30 mutants in `dv/mutants/mutants.tsv`, 19 are killed, 3 are proved equivalent, 2 are waived as equivalent, and 6 survive (m17, m18, m20, m24, m27, m28), so it is not in CI yet; the tests each survivor needs are listed in `dv/mutants/README.rst` |
-| coverage and formal targets | not built yet |
+| coverage target | not built yet |
+| `make formal` | fails: no proof task reaches a completed transaction within its time, see Formal proofs. The `prove` task passed steps 0 to 21 of 28 in its 100 minutes, `deep` (abc bmc3) passed frames 0 to 22 in 20 minutes before it was stopped, and `cover` was not run to the end |
+| progress bound of the formal build | 128 cycles in the Performance limits of the specification, not proved, only checked by the walk |
+| proof harness scope | the L1s use one line only, so evictions, back-invalidation, victim write-backs and way reservations are never exercised by the proofs or the walk; MakeInvalid is left out because it discards the last written value; no L1 writes the line while a WriteNoSnoop of it is outstanding; the watched byte is fixed at byte 39, the other bytes are zero and the data arrays start at zero; APB is tied off and the memory never answers an error |
+| bound checker in simulation | `fl2_coherence_sva` watches the line of the first request after reset in each test, so later lines of a test are not checked by it; data and memory properties have no port-level version, because an L1 store is silent |
