@@ -1783,10 +1783,11 @@ The test signals it measures are ``ace_rvalid`` with ``ace_rready`` held high.
        retirement
      - At most 15% lower
    * - Progress, formal build
-     - Two cores on one line, every request shape of the ACE subset except
-       unsupported ones. Memory accepts AR, AW and W and starts a read or a
-       B within 3 cycles of being able to. Each L1 raises RREADY, BREADY
-       and ACREADY, gives its CR and its RACK or WACK within 3 cycles.
+     - Two cores on one line with full-line INCR requests of every
+       supported type but MakeInvalid. Memory accepts AR, AW and W and
+       starts a read or a B within 3 cycles of being able to. Each L1
+       raises RREADY, BREADY and ACREADY, gives its CR and its RACK or WACK
+       within 3 cycles.
      - Last beat of every accepted request (R with RLAST, or B) within 128
        cycles of its AR or AW handshake
 
