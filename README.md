@@ -104,7 +104,7 @@ is checked by every task, and the bound checker `fl2_coherence_sva` is checked w
 
 | task | engine | depth | result | run time |
 |---|---|---|---|---|
-| `prove` | smtbmc yices, bounded | 28 cycles | no result: steps 0 to 21 passed, then stopped by its time-out | 100 minutes |
+| `prove` | smtbmc yices, bounded | 28 cycles | no result: steps 0 to 21 passed, then the run was stopped while step 22 had been in the solver for 18 minutes | 70 minutes to step 21, 88 in all |
 | `deep` | abc bmc3, bounded | 60 cycles | no result: frames 0 to 22 passed, then stopped to free memory for other runs | 20 minutes to frame 22 |
 | `cover` | smtbmc yices, cover | 30 cycles | not run to the end | |
 | `formal-walk` | Verilator, 20 seeds of 20,000 cycles | | pass | 2 minutes with the build |
@@ -144,7 +144,7 @@ but do not fail it. The other known issues are:
 | wake-up of a miss waiting for a way | such a miss is woken by any release in its set, except while its port has another request waiting on the same MSHR for that MSHR's line (a line waiter, a merged reader or a WriteNoSnoop being prepared); it then waits for that MSHR to end, which can be a whole memory read longer (found by the bank unit random tests) |
 | mutation testing | `make mutants` fails: of the 30 mutants in `dv/mutants/mutants.tsv`, 19 are killed, 3 are proved equivalent, 2 are waived as equivalent, and 6 survive (m17, m18, m20, m24, m27, m28), so it is not in CI yet; the tests each survivor needs are listed in `dv/mutants/README.rst` |
 | coverage target | not built yet |
-| `make formal` | fails: no proof task reaches a completed transaction within its time, see Formal proofs. The `prove` task passed steps 0 to 21 of 28 in its 100 minutes, `deep` (abc bmc3) passed frames 0 to 22 in 20 minutes before it was stopped, and `cover` was not run to the end |
+| `make formal` | fails: no proof task reaches a completed transaction within its time, see Formal proofs. The `prove` task passed steps 0 to 21 of 28 in 70 minutes and was stopped in step 22, `deep` (abc bmc3) passed frames 0 to 22 in 20 minutes before it was stopped, and `cover` was not run to the end |
 | progress bound of the formal build | 128 cycles in the Performance limits of the specification, not proved, only checked by the walk |
 | proof harness scope | the L1s use one line only, so evictions, back-invalidation, victim write-backs and way reservations are never exercised by the proofs or the walk; MakeInvalid is left out because it discards the last written value; no L1 writes the line while a WriteNoSnoop of it is outstanding; the watched byte is fixed at byte 39, the other bytes are zero and the data arrays start at zero; APB is tied off and the memory never answers an error |
 | bound checker in simulation | `fl2_coherence_sva` watches the line of the first request after reset in each test, so later lines of a test are not checked by it; data and memory properties have no port-level version, because an L1 store is silent |
