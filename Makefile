@@ -16,7 +16,7 @@ export TMPDIR := /tmp
 
 $(shell mkdir -p $(BUILD_DIR)/unit-logs)
 
-.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top soak model synth perf-latency perf-bandwidth perf-stream perf-commit perf-retire mutants help
+.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top soak model synth perf-latency perf-bandwidth perf-stream perf-commit perf-retire mutants formal formal-walk help
 
 all: lint elab test
 
@@ -32,6 +32,8 @@ help:
 	@echo "make mutants         planted one-line faults against their tests"
 	@echo "make soak   every random and use case 1 test on 20 seeds, both builds (not part of CI)"
 	@echo "make model  Murphi protocol models (not part of CI)"
+	@echo "make formal SymbiYosys proofs of the coherence invariants on the formal build (not part of CI)"
+	@echo "make formal-walk     the proof harness driven at random in Verilator (part of make formal)"
 	@echo "make synth  full-size synthesis of the large build and slow-corner timing (not part of CI)"
 
 lint: lint-verilator lint-slang
@@ -97,6 +99,44 @@ soak:
 
 model:
 	$(MAKE) --no-print-directory -C model
+
+# Every proof runs even when one fails. Anything but PASS in a task's status file, a
+# missing one included, fails the target.
+FORMAL_TASKS ?= prove cover deep
+FORMAL_DIR := $(abspath $(BUILD_DIR))/formal
+FORMAL_JOBS ?= 2
+
+FORMAL_WALK_SEEDS ?= 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16 17 18 19 20
+
+formal: formal-walk
+	@mkdir -p $(FORMAL_DIR)
+	@cd dv/formal && printf '%s\n' $(FORMAL_TASKS) | xargs -P $(FORMAL_JOBS) -I{} \
+	  sh -c 'sby -f -d $(FORMAL_DIR)/{} coherence.sby {} > $(FORMAL_DIR)/{}.log 2>&1; true'
+	@failed=0; \
+	for task in $(FORMAL_TASKS); do \
+	  status=$$(cat $(FORMAL_DIR)/$$task/status 2>/dev/null || echo "NO STATUS"); \
+	  echo "formal $$task: $$status, log $(FORMAL_DIR)/$$task.log"; \
+	  case "$$status" in PASS*) ;; *) failed=1 ;; esac; \
+	done; \
+	exit $$failed
+
+# The proof harness driven at random in Verilator, for behaviour deeper than the proofs
+formal-walk:
+	@mkdir -p $(FORMAL_DIR)/walk
+	cd dv/formal && verilator --binary --assert -Wno-fatal -Wno-lint -Wno-style \
+	  --top-module fl2_fv_walk -Mdir $(FORMAL_DIR)/walk -F fl2_fv.f fl2_fv_walk.sv -j 2 \
+	  > $(FORMAL_DIR)/walk/build.log 2>&1 || { tail -20 $(FORMAL_DIR)/walk/build.log; exit 1; }
+	@failed=0; \
+	for seed in $(FORMAL_WALK_SEEDS); do \
+	  if $(FORMAL_DIR)/walk/Vfl2_fv_walk +seed=$$seed > $(FORMAL_DIR)/walk/seed$$seed.log 2>&1 && \
+	     grep -q '^walk seed' $(FORMAL_DIR)/walk/seed$$seed.log; then \
+	    grep '^walk seed' $(FORMAL_DIR)/walk/seed$$seed.log; \
+	  else \
+	    echo "walk seed $$seed: FAIL"; failed=1; \
+	    grep -m3 'Error\|Assertion\|Fatal' $(FORMAL_DIR)/walk/seed$$seed.log || true; \
+	  fi; \
+	done; \
+	exit $$failed
 
 synth:
 	@mkdir -p $(SYNTH_OUT)
