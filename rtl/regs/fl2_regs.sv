@@ -1,9 +1,8 @@
-// APB4 register block with the mask commit and the interrupt outputs
+// APB4 register block and interrupt outputs
 //
 // Every access after the first cycle out of reset completes with no wait state, and
-// read data is registered in the setup phase. A commit is checked when it is written, takes a copy
-// of the shadow masks, waits for tag initialisation if it has to, and then sends one
-// commit pulse to every bank. The copy becomes MASK_ACTIVE once every bank is done.
+// read data is registered in the setup phase. Commits, retirements and maintenance
+// commands are checked and run by fl2_reconfig, and this block only decodes them.
 module fl2_regs
   import fl2_pkg::*;
 (
@@ -31,6 +30,18 @@ module fl2_regs
   localparam reg_addr_t ADDR_IRQ_STATUS = 12'h040;
   localparam reg_addr_t ADDR_IRQ_ENABLE = 12'h044;
 
+  // Retirement and maintenance registers
+  localparam reg_addr_t ADDR_RETIRE = 12'h050;
+  localparam reg_addr_t ADDR_RECOMMISSION = 12'h054;
+  localparam reg_addr_t ADDR_RETIRED = 12'h058;
+  localparam reg_addr_t ADDR_RETIRE_STATUS = 12'h05C;
+  localparam reg_addr_t ADDR_MAINT_CMD = 12'h060;
+  localparam reg_addr_t ADDR_MAINT_SETWAY = 12'h064;
+  localparam reg_addr_t ADDR_MAINT_START = 12'h068;
+  localparam reg_addr_t ADDR_MAINT_END = 12'h06C;
+  localparam reg_addr_t ADDR_MAINT_STATUS = 12'h070;
+  localparam reg_addr_t ADDR_WALK_RATE = 12'h088;
+
   localparam reg_data_t ID_VALUE = 32'h464C_3201;
   localparam reg_data_t BUILD_VALUE = {
     8'(SETS_PER_BANK), 8'(NUM_MSHRS), 4'(NUM_BANKS), 4'(NUM_CORES), 8'(NUM_WAYS)
@@ -44,23 +55,28 @@ module fl2_regs
   localparam int unsigned IRQ_UNSUPPORTED = 3;
   localparam int unsigned IRQ_COMMIT_DONE = 4;
   localparam int unsigned IRQ_COMMIT_REJECTED = 5;
+  localparam int unsigned IRQ_RETIRE_DONE = 6;
+  localparam int unsigned IRQ_RETIRE_REJECTED = 7;
+  localparam int unsigned IRQ_MAINT_DONE = 8;
+  localparam int unsigned IRQ_MAINT_REJECTED = 9;
   localparam int unsigned IRQ_MAINT_LOW = 4;
   localparam int unsigned IRQ_MAINT_HIGH = 9;
 
   // Field positions
   localparam int unsigned STATUS_INIT_DONE = 0;
   localparam int unsigned STATUS_COMMIT_BUSY = 1;
+  localparam int unsigned STATUS_RETIRE_BUSY = 2;
+  localparam int unsigned STATUS_MAINT_BUSY = 3;
   localparam int unsigned COMMIT_GO = 0;
-  localparam int unsigned COMMIT_BUSY = 0;
-  localparam int unsigned COMMIT_DONE = 1;
-  localparam int unsigned COMMIT_REJECTED = 2;
-
-  typedef enum logic [1:0] {
-    COMMIT_IDLE,
-    COMMIT_WAIT_INIT,
-    COMMIT_PULSE,
-    COMMIT_WAIT_BANKS
-  } commit_state_e;
+  localparam int unsigned COMMAND_WAY_LSB = 0;
+  localparam int unsigned MAINT_OP_LSB = 0;
+  localparam int unsigned MAINT_SCOPE_RANGE = 4;
+  localparam int unsigned SETWAY_WAY_LSB = 0;
+  localparam int unsigned SETWAY_SET_LSB = 8;
+  localparam int unsigned SETWAY_BANK_LSB = 16;
+  localparam int unsigned SETWAY_ALL = 31;
+  localparam int unsigned RETIRE_WAY_LSB = 16;
+  localparam logic [7:0] WALK_RATE_RESET = 8'd8;
 
   // APB phases, with PREADY low until the first cycle after reset has passed
   logic ready;
@@ -96,8 +112,6 @@ module fl2_regs
 
   // Shadow masks
   way_mask_t [NUM_CORES-1:0] mask_shadow;
-  way_mask_t [NUM_CORES-1:0] mask_pending;
-  way_mask_t [NUM_CORES-1:0] mask_active;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -112,99 +126,126 @@ module fl2_regs
     end
   end
 
-  // Commit
-  commit_state_e commit_state;
-  logic commit_write;
-  logic masks_usable;
-  logic commit_accept;
-  logic commit_reject;
-  logic commit_finish;
-  logic commit_done;
-  logic commit_rejected;
-  logic init_done;
+  // Retirement and maintenance settings
+  way_idx_t maint_way;
+  set_idx_t maint_set;
+  bank_idx_t maint_bank;
+  logic maint_all;
+  line_addr_t maint_first;
+  line_addr_t maint_last;
+  logic [7:0] walk_rate;
+  logic [APB_DATA_W-1:OFFSET_W] line_bits;
+  logic [APB_DATA_W-1:OFFSET_W] line_mask;
 
-  assign init_done = &cfg.init_done;
-  assign commit_write = write && word_addr == ADDR_COMMIT && write_bits[COMMIT_GO];
+  assign line_bits = write_bits[APB_DATA_W-1:OFFSET_W];
+  assign line_mask = byte_mask[APB_DATA_W-1:OFFSET_W];
 
-  always_comb begin
-    masks_usable = 1'b1;
-    for (int unsigned core = 0; core < NUM_CORES; core++) begin
-      if (mask_shadow[core] == '0) masks_usable = 1'b0;
-    end
-  end
-
-  assign commit_accept = commit_write && commit_state == COMMIT_IDLE && masks_usable;
-  assign commit_reject = commit_write && !commit_accept;
-  assign commit_finish = commit_state == COMMIT_WAIT_BANKS && &cfg.commit_done;
-
-  // Banks clear commit_done on the pulse, so it is only looked at from the next cycle
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      commit_state <= COMMIT_IDLE;
-      mask_pending <= '1;
-      mask_active  <= '1;
-    end else begin
-      unique case (commit_state)
-        COMMIT_IDLE: begin
-          if (commit_accept) begin
-            mask_pending <= mask_shadow;
-            commit_state <= init_done ? COMMIT_PULSE : COMMIT_WAIT_INIT;
+      maint_way <= '0;
+      maint_set <= '0;
+      maint_bank <= '0;
+      maint_all <= 1'b0;
+      maint_first <= '0;
+      maint_last <= '0;
+      walk_rate <= WALK_RATE_RESET;
+    end else if (write) begin
+      unique case (word_addr)
+        ADDR_MAINT_SETWAY: begin
+          maint_way <= (maint_way & ~byte_mask[SETWAY_WAY_LSB+:WAY_W])
+              | write_bits[SETWAY_WAY_LSB+:WAY_W];
+          maint_set <= (maint_set & ~byte_mask[SETWAY_SET_LSB+:SET_W])
+              | write_bits[SETWAY_SET_LSB+:SET_W];
+          if (NUM_BANKS > 1) begin
+            maint_bank <= (maint_bank & ~byte_mask[SETWAY_BANK_LSB+:BANK_W])
+                | write_bits[SETWAY_BANK_LSB+:BANK_W];
           end
+          if (byte_mask[SETWAY_ALL]) maint_all <= write_bits[SETWAY_ALL];
         end
-        COMMIT_WAIT_INIT: begin
-          if (init_done) commit_state <= COMMIT_PULSE;
+        ADDR_MAINT_START: maint_first <= (maint_first & ~line_mask) | line_bits;
+        ADDR_MAINT_END: maint_last <= (maint_last & ~line_mask) | line_bits;
+        ADDR_WALK_RATE: walk_rate <= (walk_rate & ~byte_mask[7:0]) | write_bits[7:0];
+        default: begin
         end
-        COMMIT_PULSE: begin
-          commit_state <= COMMIT_WAIT_BANKS;
-        end
-        COMMIT_WAIT_BANKS: begin
-          if (commit_finish) begin
-            mask_active  <= mask_pending;
-            commit_state <= COMMIT_IDLE;
-          end
-        end
-        default: commit_state <= COMMIT_IDLE;
       endcase
     end
   end
 
-  assign cfg.commit = commit_state == COMMIT_PULSE;
-  assign cfg.mask_next = mask_pending;
+  // Commands and status clears
+  logic commit_write;
+  logic retire_write;
+  logic recommission_write;
+  logic maint_write;
+  logic [2:1] commit_clear;
+  logic [3:1] retire_clear;
+  logic [3:1] maint_clear;
 
-  // Retirement, maintenance, scrubbing and the error log are not built yet
-  assign cfg.retired = '0;
-  assign cfg.walk_start = '0;
-  assign cfg.walk_cmd = '0;
-  assign cfg.walk_rate = 8'd8;
+  assign commit_write = write && word_addr == ADDR_COMMIT && write_bits[COMMIT_GO];
+  assign retire_write = write && word_addr == ADDR_RETIRE && apb.pstrb[0];
+  assign recommission_write = write && word_addr == ADDR_RECOMMISSION && apb.pstrb[0];
+  assign maint_write = write && word_addr == ADDR_MAINT_CMD && apb.pstrb[0];
+  assign commit_clear = (write && word_addr == ADDR_COMMIT_STATUS) ? write_bits[2:1] : '0;
+  assign retire_clear = (write && word_addr == ADDR_RETIRE_STATUS) ? write_bits[3:1] : '0;
+  assign maint_clear = (write && word_addr == ADDR_MAINT_STATUS) ? write_bits[3:1] : '0;
+
+  // Reconfiguration engine
+  logic init_done;
+  way_mask_t [NUM_CORES-1:0] mask_active;
+  way_mask_t retired_ways;
+  logic [2:0] commit_status;
+  logic [3:0] retire_status;
+  way_idx_t retire_way;
+  logic [3:0] maint_status;
+  logic commit_finish;
+  logic commit_reject;
+  logic retire_finish;
+  logic retire_reject;
+  logic maint_finish;
+  logic maint_reject;
+
+  fl2_reconfig u_reconfig (
+      .clk(clk),
+      .rst_n(rst_n),
+      .commit_write(commit_write),
+      .mask_shadow(mask_shadow),
+      .retire_write(retire_write),
+      .recommission_write(recommission_write),
+      .command_way(write_bits[COMMAND_WAY_LSB+:4]),
+      .maint_write(maint_write),
+      .maint_op(write_bits[MAINT_OP_LSB+:2]),
+      .maint_range(write_bits[MAINT_SCOPE_RANGE]),
+      .maint_all(maint_all),
+      .maint_way(maint_way),
+      .maint_set(maint_set),
+      .maint_bank(maint_bank),
+      .maint_first(maint_first),
+      .maint_last(maint_last),
+      .walk_rate(walk_rate),
+      .commit_clear(commit_clear),
+      .retire_clear(retire_clear),
+      .maint_clear(maint_clear),
+      .init_done(init_done),
+      .mask_active(mask_active),
+      .retired_ways(retired_ways),
+      .commit_status(commit_status),
+      .retire_status(retire_status),
+      .retire_way(retire_way),
+      .maint_status(maint_status),
+      .commit_finish(commit_finish),
+      .commit_reject(commit_reject),
+      .retire_finish(retire_finish),
+      .retire_reject(retire_reject),
+      .maint_finish(maint_finish),
+      .maint_reject(maint_reject),
+      .cfg(cfg)
+  );
+
+  // Scrubbing and the error log are not built yet
   assign cfg.scrub_enable = 1'b0;
   assign cfg.scrub_interval = 24'h00_1000;
   assign cfg.lost_clear = '0;
   assign cfg.lost_clear_entry = '0;
   assign cfg.lost_clear_all = 1'b0;
-
-  // Commit status, cleared by software or by the next accepted commit
-  logic status_write;
-
-  assign status_write = write && word_addr == ADDR_COMMIT_STATUS;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      commit_done <= 1'b0;
-      commit_rejected <= 1'b0;
-    end else begin
-      if (commit_accept || (status_write && write_bits[COMMIT_DONE])) begin
-        commit_done <= 1'b0;
-      end else if (commit_finish) begin
-        commit_done <= 1'b1;
-      end
-      if (commit_accept || (status_write && write_bits[COMMIT_REJECTED])) begin
-        commit_rejected <= 1'b0;
-      end
-      if (commit_reject) begin
-        commit_rejected <= 1'b1;
-      end
-    end
-  end
 
   // Interrupts
   logic [IRQ_W-1:0] irq_status;
@@ -216,6 +257,10 @@ module fl2_regs
     irq_set = '0;
     irq_set[IRQ_COMMIT_DONE] = commit_finish;
     irq_set[IRQ_COMMIT_REJECTED] = commit_reject;
+    irq_set[IRQ_RETIRE_DONE] = retire_finish;
+    irq_set[IRQ_RETIRE_REJECTED] = retire_reject;
+    irq_set[IRQ_MAINT_DONE] = maint_finish;
+    irq_set[IRQ_MAINT_REJECTED] = maint_reject;
   end
 
   always_ff @(posedge clk) begin
@@ -250,16 +295,31 @@ module fl2_regs
       ADDR_ID: read_data = ID_VALUE;
       ADDR_BUILD: read_data = BUILD_VALUE;
       ADDR_STATUS: begin
-        read_data[STATUS_INIT_DONE]   = init_done;
-        read_data[STATUS_COMMIT_BUSY] = commit_state != COMMIT_IDLE;
+        read_data[STATUS_INIT_DONE] = init_done;
+        read_data[STATUS_COMMIT_BUSY] = commit_status[0];
+        read_data[STATUS_RETIRE_BUSY] = retire_status[0];
+        read_data[STATUS_MAINT_BUSY] = maint_status[0];
       end
-      ADDR_COMMIT_STATUS: begin
-        read_data[COMMIT_BUSY] = commit_state != COMMIT_IDLE;
-        read_data[COMMIT_DONE] = commit_done;
-        read_data[COMMIT_REJECTED] = commit_rejected;
-      end
+      ADDR_COMMIT_STATUS: read_data = APB_DATA_W'(commit_status);
       ADDR_IRQ_STATUS: read_data = APB_DATA_W'(irq_status);
       ADDR_IRQ_ENABLE: read_data = APB_DATA_W'(irq_enable);
+
+      // Retirement and maintenance
+      ADDR_RETIRED: read_data = APB_DATA_W'(retired_ways);
+      ADDR_RETIRE_STATUS: begin
+        read_data[3:0] = retire_status;
+        read_data[RETIRE_WAY_LSB+:WAY_W] = retire_way;
+      end
+      ADDR_MAINT_SETWAY: begin
+        read_data[SETWAY_WAY_LSB+:WAY_W] = maint_way;
+        read_data[SETWAY_SET_LSB+:SET_W] = maint_set;
+        if (NUM_BANKS > 1) read_data[SETWAY_BANK_LSB+:BANK_W] = maint_bank;
+        read_data[SETWAY_ALL] = maint_all;
+      end
+      ADDR_MAINT_START: read_data = {maint_first, OFFSET_W'(0)};
+      ADDR_MAINT_END: read_data = {maint_last, OFFSET_W'(0)};
+      ADDR_MAINT_STATUS: read_data = APB_DATA_W'(maint_status);
+      ADDR_WALK_RATE: read_data = APB_DATA_W'(walk_rate);
       default: begin
         for (int unsigned core = 0; core < NUM_CORES; core++) begin
           if (mask_slot(word_addr, ADDR_MASK_SHADOW, core)) begin

@@ -9,7 +9,11 @@ module fl2_regs_sva
     input logic commit,
     input way_mask_t [NUM_CORES-1:0] mask_next,
     input logic [NUM_BANKS-1:0] commit_done,
-    input logic [NUM_BANKS-1:0] init_done
+    input logic [NUM_BANKS-1:0] init_done,
+    input way_mask_t retired,
+    input logic [NUM_BANKS-1:0] walk_start,
+    input walk_cmd_t walk_cmd,
+    input logic [NUM_BANKS-1:0] walk_busy
 );
 
   default clocking cb @(posedge clk);
@@ -26,6 +30,19 @@ module fl2_regs_sva
       waiting <= 1'b1;
     end else if (&commit_done) begin
       waiting <= 1'b0;
+    end
+  end
+
+  // A walk is outstanding from its start until every bank has dropped busy
+  logic walking;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walking <= 1'b0;
+    end else if (walk_start != '0) begin
+      walking <= 1'b1;
+    end else if (walk_busy == '0) begin
+      walking <= 1'b0;
     end
   end
 
@@ -49,6 +66,23 @@ module fl2_regs_sva
   assert property (waiting |-> $stable(mask_next))
   else $error("mask_next changed while a commit is outstanding");
 
+  // Walk handshake
+  assert property (walk_start != '0 |=> walk_start == '0)
+  else $error("walk_start longer than one cycle");
+
+  assert property (walk_start != '0 |-> &init_done)
+  else $error("walk started before every bank initialised");
+
+  assert property (walk_start != '0 |-> !walking)
+  else $error("walk started while the previous one is outstanding");
+
+  assert property (walking |-> $stable(walk_cmd))
+  else $error("walk_cmd changed during a walk");
+
+  assert property ((walk_start != '0 || walking) && walk_cmd.kind == WORK_RETIRE
+                   |-> retired[walk_cmd.way])
+  else $error("retiring way back in allocation during its walk");
+
   for (genvar core = 0; core < NUM_CORES; core++) begin : gen_core
     assert property (commit |-> mask_next[core] != '0)
     else $error("commit leaves core %0d without a way", core);
@@ -64,5 +98,9 @@ bind fl2_regs fl2_regs_sva u_regs_sva (
     .commit(cfg.commit),
     .mask_next(cfg.mask_next),
     .commit_done(cfg.commit_done),
-    .init_done(cfg.init_done)
+    .init_done(cfg.init_done),
+    .retired(cfg.retired),
+    .walk_start(cfg.walk_start),
+    .walk_cmd(cfg.walk_cmd),
+    .walk_busy(cfg.walk_busy)
 );

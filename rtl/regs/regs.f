@@ -1,1 +1,2 @@
 fl2_regs.sv
+fl2_reconfig.sv

@@ -44,18 +44,36 @@
 #define FL2_IRQ_MAINT_REJECTED    (1u << 9)
 #define FL2_UNSUPPORTED           0x048u
 
-/* Retirement (planned) */
+/* Way retirement */
 #define FL2_RETIRE                0x050u
 #define FL2_RECOMMISSION          0x054u
 #define FL2_RETIRED               0x058u
 #define FL2_RETIRE_STATUS         0x05Cu
+#define FL2_WAY(way)              ((uint32_t)(way) & 0xFu)
+#define FL2_RETIRE_STATUS_BUSY    (1u << 0)
+#define FL2_RETIRE_STATUS_DONE    (1u << 1)
+#define FL2_RETIRE_STATUS_REJECTED (1u << 2)
+#define FL2_RETIRE_STATUS_ERROR   (1u << 3)
+#define FL2_RETIRE_STATUS_WAY(v)  (((v) >> 16) & 0xFu)
 
-/* Maintenance (planned) */
+/* Maintenance */
 #define FL2_MAINT_CMD             0x060u
+#define FL2_MAINT_CMD_CLEAN       1u
+#define FL2_MAINT_CMD_INVALIDATE  2u
+#define FL2_MAINT_CMD_CLEAN_INVALIDATE 3u
+#define FL2_MAINT_CMD_RANGE       (1u << 4)
 #define FL2_MAINT_SETWAY          0x064u
+#define FL2_MAINT_SETWAY_ENTRY(bank, set, way) \
+  ((((uint32_t)(bank) & 0x3u) << 16) | (((uint32_t)(set) & 0x7Fu) << 8) | ((uint32_t)(way) & 0xFu))
+#define FL2_MAINT_SETWAY_ALL      (1u << 31)
 #define FL2_MAINT_START           0x068u
 #define FL2_MAINT_END             0x06Cu
+#define FL2_MAINT_LINE_MASK       0xFFFFFFC0u
 #define FL2_MAINT_STATUS          0x070u
+#define FL2_MAINT_STATUS_BUSY     (1u << 0)
+#define FL2_MAINT_STATUS_DONE     (1u << 1)
+#define FL2_MAINT_STATUS_REJECTED (1u << 2)
+#define FL2_MAINT_STATUS_ERROR    (1u << 3)
 
 /* Scrubber and way walker (planned) */
 #define FL2_SCRUB_CTRL            0x080u

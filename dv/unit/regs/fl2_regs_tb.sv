@@ -1,4 +1,4 @@
-// Register block test: register map, strobes, commit handshake and interrupts
+// Register block test: register map, strobes, commit, retirement, maintenance and interrupts
 /* verilator lint_off BLKSEQ */
 module fl2_regs_tb;
   import fl2_pkg::*;
@@ -12,8 +12,23 @@ module fl2_regs_tb;
   localparam logic [11:0] COMMIT_STATUS = 12'h034;
   localparam logic [11:0] IRQ_STATUS = 12'h040;
   localparam logic [11:0] IRQ_ENABLE = 12'h044;
+  localparam logic [11:0] RETIRE = 12'h050;
+  localparam logic [11:0] RECOMMISSION = 12'h054;
+  localparam logic [11:0] RETIRED = 12'h058;
+  localparam logic [11:0] RETIRE_STATUS = 12'h05C;
+  localparam logic [11:0] MAINT_CMD = 12'h060;
+  localparam logic [11:0] MAINT_SETWAY = 12'h064;
+  localparam logic [11:0] MAINT_START = 12'h068;
+  localparam logic [11:0] MAINT_END = 12'h06C;
+  localparam logic [11:0] MAINT_STATUS = 12'h070;
+  localparam logic [11:0] WALK_RATE = 12'h088;
   localparam int unsigned IRQ_COMMIT_DONE = 4;
   localparam int unsigned IRQ_COMMIT_REJECTED = 5;
+  localparam int unsigned IRQ_RETIRE_DONE = 6;
+  localparam int unsigned IRQ_RETIRE_REJECTED = 7;
+  localparam int unsigned IRQ_MAINT_DONE = 8;
+  localparam int unsigned IRQ_MAINT_REJECTED = 9;
+  localparam longint unsigned CACHE_LINES = NUM_BANKS * SETS_PER_BANK * NUM_WAYS;
 
   // Build register values as the specification lists them
 `ifdef FL2_CFG_SMALL
@@ -59,9 +74,7 @@ module fl2_regs_tb;
     end
   endfunction
 
-  // Walker, scrubber and error status of the banks stay idle in these tests
-  assign cfg.walk_busy = '0;
-  assign cfg.walk_lost = '0;
+  // Scrubber and error status of the banks stay idle in these tests
   assign cfg.err_valid = '0;
   assign cfg.err_report = '0;
   assign cfg.lost = '0;
@@ -74,12 +87,31 @@ module fl2_regs_tb;
   int unsigned pulses;
   way_mask_t [NUM_CORES-1:0] pulse_masks;
 
+  bit walk_release;
+  bit walk_lose;
+  int unsigned walk_delay[NUM_BANKS];
+  int unsigned walk_pulses;
+  logic [NUM_BANKS-1:0] walk_banks_seen;
+  walk_cmd_t walk_cmd_seen;
+
   always @(negedge clk) begin
     for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+      cfg.walk_lost[bank] = 1'b0;
       if (!rst_n) begin
         cfg.init_done[bank]   = 1'b0;
         cfg.commit_done[bank] = 1'b0;
+        cfg.walk_busy[bank]   = 1'b0;
       end else begin
+        if (cfg.walk_start[bank]) begin
+          cfg.walk_busy[bank] = 1'b1;
+        end else if (cfg.walk_busy[bank] && walk_release) begin
+          if (walk_delay[bank] != 0) begin
+            walk_delay[bank]--;
+          end else begin
+            cfg.walk_busy[bank] = 1'b0;
+            cfg.walk_lost[bank] = walk_lose;
+          end
+        end
         if (init_delay[bank] != 0) init_delay[bank]--;
         cfg.init_done[bank] = init_delay[bank] == 0;
         if (cfg.commit) begin
@@ -88,6 +120,16 @@ module fl2_regs_tb;
           if (done_delay[bank] != 0) done_delay[bank]--;
           else cfg.commit_done[bank] = 1'b1;
         end
+      end
+    end
+    if (rst_n && cfg.walk_start != '0) begin
+      walk_pulses++;
+      walk_banks_seen = cfg.walk_start;
+      walk_cmd_seen = cfg.walk_cmd;
+      checks++;
+      if (!(&cfg.init_done)) begin
+        errors++;
+        $error("walk start before every bank initialised");
       end
     end
     if (rst_n && cfg.commit) begin
@@ -151,6 +193,24 @@ module fl2_regs_tb;
   bit busy;
   logic [31:0] pending[4];
   int unsigned expected_pulses;
+  logic [31:0] retired;
+  logic [31:0] retiring;
+  bit retire_busy;
+  bit maint_busy;
+  logic [3:1] retire_flags;
+  logic [3:1] maint_flags;
+  logic [3:0] last_way;
+  logic [31:0] setway;
+  logic [31:0] range_start;
+  logic [31:0] range_end;
+  logic [31:0] walk_rate;
+  walk_cmd_t expected_cmd;
+  logic [NUM_BANKS-1:0] expected_banks;
+  int unsigned expected_walks;
+  int unsigned retire_accepts;
+  int unsigned retire_rejects;
+  int unsigned maint_accepts;
+  int unsigned maint_rejects;
 
   function automatic logic [31:0] strobe_mask(logic [3:0] strb);
     return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
@@ -170,6 +230,26 @@ module fl2_regs_tb;
     done = 1'b0;
     rejected = 1'b0;
     busy = 1'b0;
+    retired = '0;
+    retiring = '0;
+    retire_busy = 1'b0;
+    maint_busy = 1'b0;
+    retire_flags = '0;
+    maint_flags = '0;
+    last_way = '0;
+    setway = '0;
+    range_start = '0;
+    range_end = '0;
+    walk_rate = 32'd8;
+    expected_walks = 0;
+  endfunction
+
+  // Stored bits of MAINT_SETWAY in this build
+  function automatic logic [31:0] setway_bits();
+    logic [31:0] bits;
+    bits = 32'((64'd1 << WAY_W) - 1) | (32'((64'd1 << SET_W) - 1) << 8) | (32'd1 << 31);
+    if (NUM_BANKS > 1) bits |= 32'((64'd1 << BANK_BITS) - 1) << 16;
+    return bits;
   endfunction
 
   function automatic void check_irq_outputs();
@@ -184,7 +264,7 @@ module fl2_regs_tb;
   task automatic check_all_registers();
     check_read(ID, 32'h464C_3201, "ID");
     check_read(BUILD, BUILD_VALUE, "BUILD");
-    check_read(STATUS, {30'd0, busy, 1'b1}, "STATUS");
+    check_read(STATUS, {28'd0, maint_busy, retire_busy, busy, 1'b1}, "STATUS");
     for (int unsigned core = 0; core < 4; core++) begin
       check_read(MASK_SHADOW + 12'(4 * core), shadow[core], "MASK_SHADOW");
       check_read(MASK_ACTIVE + 12'(4 * core), active[core], "MASK_ACTIVE");
@@ -193,7 +273,144 @@ module fl2_regs_tb;
     check_read(COMMIT_STATUS, {29'd0, rejected, done, busy}, "COMMIT_STATUS");
     check_read(IRQ_STATUS, irq_status, "IRQ_STATUS");
     check_read(IRQ_ENABLE, irq_enable, "IRQ_ENABLE");
+    check_read(RETIRED, retired, "RETIRED");
+    check_read(RETIRE_STATUS, {12'd0, last_way, 12'd0, retire_flags, retire_busy},
+               "RETIRE_STATUS");
+    check_read(MAINT_STATUS, {28'd0, maint_flags, maint_busy}, "MAINT_STATUS");
+    check_read(MAINT_SETWAY, setway, "MAINT_SETWAY");
+    check_read(MAINT_START, range_start, "MAINT_START");
+    check_read(MAINT_END, range_end, "MAINT_END");
+    check_read(WALK_RATE, walk_rate, "WALK_RATE");
+    check_read(RETIRE, '0, "RETIRE");
+    check_read(MAINT_CMD, '0, "MAINT_CMD");
     check_irq_outputs();
+  endtask
+
+  // Ways a core can still allocate into
+  function automatic bit cores_keep_a_way(logic [31:0] masks[4], logic [31:0] out_of_use);
+    for (int unsigned core = 0; core < NUM_CORES; core++) begin
+      if ((masks[core] & ~out_of_use & way_bits()) == '0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic retire(logic [3:0] way, logic [3:0] strb = 4'hf);
+    logic [31:0] without;
+    apb_write(RETIRE, 32'(way), strb);
+    if (!strb[0]) return;
+    without = retired | retiring | (32'd1 << way);
+    if (retire_busy || maint_busy || 32'(way) >= NUM_WAYS || retired[5'(way)]
+        || !cores_keep_a_way(active, without) || (busy && !cores_keep_a_way(pending, without)))
+        begin
+      retire_flags[2] = 1'b1;
+      irq_status[IRQ_RETIRE_REJECTED] = 1'b1;
+      retire_rejects++;
+    end else begin
+      retire_accepts++;
+      retire_busy = 1'b1;
+      retire_flags = '0;
+      retiring = 32'd1 << way;
+      last_way = way;
+      expected_cmd = '0;
+      expected_cmd.kind = WORK_RETIRE;
+      expected_cmd.scope = WALK_WAY;
+      expected_cmd.way = way_idx_t'(way);
+      expected_cmd.last_line = '1;
+      expected_banks = '1;
+      expected_walks++;
+    end
+  endtask
+
+  task automatic recommission(logic [3:0] way, logic [3:0] strb = 4'hf);
+    apb_write(RECOMMISSION, 32'(way), strb);
+    if (!strb[0]) return;
+    if (retire_busy || 32'(way) >= NUM_WAYS || !retired[5'(way)]) begin
+      retire_flags[2] = 1'b1;
+      irq_status[IRQ_RETIRE_REJECTED] = 1'b1;
+    end else begin
+      retired[5'(way)] = 1'b0;
+      retire_flags = 3'b001;
+      last_way = way;
+      irq_status[IRQ_RETIRE_DONE] = 1'b1;
+    end
+  endtask
+
+  task automatic maint(logic [31:0] command, logic [3:0] strb = 4'hf);
+    bit range;
+    apb_write(MAINT_CMD, command, strb);
+    if (!strb[0]) return;
+    range = command[4];
+    if (retire_busy || maint_busy || command[1:0] == 2'd0 || (range && range_end < range_start))
+        begin
+      maint_flags[2] = 1'b1;
+      irq_status[IRQ_MAINT_REJECTED] = 1'b1;
+      maint_rejects++;
+      return;
+    end
+    maint_accepts++;
+    maint_busy = 1'b1;
+    maint_flags = '0;
+    expected_cmd = '0;
+    case (command[1:0])
+      2'd1: expected_cmd.kind = WORK_CLEAN;
+      2'd2: expected_cmd.kind = WORK_INVALIDATE;
+      default: expected_cmd.kind = WORK_CLEAN_INVALIDATE;
+    endcase
+    expected_cmd.way = way_idx_t'(setway[3:0]);
+    expected_cmd.set = set_idx_t'(setway[14:8]);
+    expected_cmd.last_line = '1;
+    expected_banks = '1;
+    if (range) begin
+      expected_cmd.first_line = line_addr_t'(range_start >> 6);
+      expected_cmd.last_line = line_addr_t'(range_end >> 6);
+      expected_cmd.scope = (longint'(range_end[31:6]) - longint'(range_start[31:6]) + 1
+          > longint'(CACHE_LINES)) ? WALK_ALL : WALK_RANGE;
+    end else if (setway[31]) begin
+      expected_cmd.scope = WALK_ALL;
+    end else begin
+      expected_cmd.scope = WALK_ENTRY;
+      expected_banks = NUM_BANKS'(1) << ((NUM_BANKS > 1) ? setway[17:16] : 0);
+    end
+    expected_walks++;
+  endtask
+
+  // Let the banks finish their walks and wait for the command to complete
+  task automatic finish_walk();
+    logic [31:0] status;
+    int unsigned polls;
+    bit lose;
+    lose = $urandom_range(3) == 0;
+    walk_lose = lose;
+    for (int unsigned bank = 0; bank < NUM_BANKS; bank++) walk_delay[bank] = $urandom_range(0, 20);
+    walk_release = 1'b1;
+    polls = 0;
+    do begin
+      apb_read(STATUS, status);
+      polls++;
+    end while ((status[2] || status[3]) && polls < 100);
+    walk_release = 1'b0;
+    walk_lose = 1'b0;
+    expect_equal("walk finished", status & 32'hc, 32'(0));
+    expect_equal("walk pulses", walk_pulses, expected_walks);
+    expect_equal("walk banks", 32'(walk_banks_seen), 32'(expected_banks));
+    checks++;
+    if (walk_cmd_seen !== expected_cmd) begin
+      errors++;
+      $error("walk command %p, expected %p", walk_cmd_seen, expected_cmd);
+    end
+    if (retire_busy) begin
+      retired |= retiring;
+      retiring = '0;
+      retire_busy = 1'b0;
+      retire_flags[1] = 1'b1;
+      if (lose) retire_flags[3] = 1'b1;
+      irq_status[IRQ_RETIRE_DONE] = 1'b1;
+    end else begin
+      maint_busy = 1'b0;
+      maint_flags[1] = 1'b1;
+      if (lose) maint_flags[3] = 1'b1;
+      irq_status[IRQ_MAINT_DONE] = 1'b1;
+    end
   endtask
 
   // Write commit and predict acceptance
@@ -201,7 +418,7 @@ module fl2_regs_tb;
     bit usable;
     usable = 1'b1;
     for (int unsigned core = 0; core < NUM_CORES; core++) begin
-      if (shadow[core] == '0) usable = 1'b0;
+      if ((shadow[core] & ~(retired | retiring)) == '0) usable = 1'b0;
     end
     apb_write(COMMIT, 32'h1, strb);
     if (!strb[0]) return;
@@ -243,12 +460,13 @@ module fl2_regs_tb;
   task automatic apply_reset();
     rst_n = 1'b0;
     for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
-      init_delay[bank] = SETS_PER_BANK + $urandom_range(0, 5);
+      init_delay[bank] = SETS_PER_BANK + $urandom_range(10, 15);
     end
     repeat ($urandom_range(2, 5)) @(negedge clk);
     model_reset();
     pulses = 0;
     expected_pulses = 0;
+    walk_pulses = 0;
   endtask
 
   initial begin : run
@@ -258,7 +476,13 @@ module fl2_regs_tb;
 
     errors = 0;
     checks = 0;
+    retire_accepts = 0;
+    retire_rejects = 0;
+    maint_accepts = 0;
+    maint_rejects = 0;
     banks_release = 1'b0;
+    walk_release = 1'b0;
+    walk_lose = 1'b0;
     apb.psel = 1'b0;
     apb.penable = 1'b0;
     apb.pwrite = 1'b0;
@@ -285,21 +509,25 @@ module fl2_regs_tb;
       apb.psel = 1'b0;
       apb.penable = 1'b0;
 
-      // Commit in the first cycle after reset waits for initialisation
+      // Commands in the first cycles after reset wait for initialisation
       commit();
-      check_read(STATUS, 32'(2), "STATUS before initialisation");
+      if (round == 1) maint(32'h3);
+      else retire(4'(round + 1));
+      check_read(STATUS, (round == 1) ? 32'hA : 32'h6, "STATUS before initialisation");
       expect_equal("no pulse before initialisation", pulses, 0);
+      expect_equal("no walk before initialisation", walk_pulses, 0);
       wait (&cfg.init_done);
       @(negedge clk);
       check_read(COMMIT_STATUS, 32'(1), "commit busy after initialisation");
       finish_commit();
+      finish_walk();
       check_all_registers();
 
       // Random register traffic
       for (int unsigned step = 0; step < 400; step++) begin
         strb = ($urandom_range(2) == 0) ? 4'($urandom) : 4'hf;
         case ($urandom_range(
-            9
+            17
         ))
           0, 1, 2: begin
             core = $urandom_range(3);
@@ -329,19 +557,59 @@ module fl2_regs_tb;
             apb_write(IRQ_ENABLE, data, strb);
             irq_enable = (irq_enable & ~strobe_mask(strb)) | (data & strobe_mask(strb) & 32'h3ff);
           end
+          9: retire(4'($urandom_range(15)), strb);
+          10: recommission(($urandom_range(1) == 0) ? 4'(last_way) : 4'($urandom), strb);
+          11: begin
+            data = ($urandom_range(3) == 0) ? 32'h8000_0000 | $urandom : $urandom & 32'h7fff_ffff;
+            apb_write(MAINT_SETWAY, data, strb);
+            setway = (setway & ~strobe_mask(strb)) | (data & strobe_mask(strb));
+            setway &= setway_bits();
+          end
+          12: begin
+            data = ($urandom_range(1) == 0) ? $urandom : range_end - 32'($urandom_range(4096)) * 64;
+            apb_write(MAINT_START, data, strb);
+            range_start = (range_start & ~strobe_mask(strb)) | (data & strobe_mask(strb) & ~32'h3f);
+          end
+          13: begin
+            data = ($urandom_range(1) == 0) ? $urandom : range_start + 32'($urandom_range(4096)) * 64;
+            apb_write(MAINT_END, data, strb);
+            range_end = (range_end & ~strobe_mask(strb)) | (data & strobe_mask(strb) & ~32'h3f);
+          end
+          14: maint({27'($urandom), ($urandom_range(1) == 0), 2'($urandom), 2'($urandom)}, strb);
+          15: if (retire_busy || maint_busy) finish_walk();
+          16: begin
+            data = $urandom;
+            case ($urandom_range(2))
+              0: begin
+                apb_write(RETIRE_STATUS, data, strb);
+                if (strb[0]) retire_flags &= ~data[3:1];
+              end
+              1: begin
+                apb_write(MAINT_STATUS, data, strb);
+                if (strb[0]) maint_flags &= ~data[3:1];
+              end
+              default: begin
+                apb_write(WALK_RATE, data, strb);
+                if (strb[0]) walk_rate = 32'(data[7:0]);
+              end
+            endcase
+          end
           default: begin
             data = $urandom;
-            apb_write(12'h048 + 12'(4 * $urandom_range(0, 1000)), data, strb);
+            apb_write(12'h0C0 + 12'(4 * $urandom_range(0, 900)), data, strb);
           end
         endcase
         if (step % 50 == 49) check_all_registers();
       end
       if (busy) finish_commit();
+      if (retire_busy || maint_busy) finish_walk();
       check_all_registers();
     end
 
     $display("regs: %0d commit pulses in the last round, %0d checks, %0d errors", pulses, checks,
              errors);
+    $display("regs: retirements %0d accepted %0d rejected, maintenance %0d accepted %0d rejected",
+             retire_accepts, retire_rejects, maint_accepts, maint_rejects);
     if (errors != 0) $fatal(1, "regs: FAIL");
     $display("regs: PASS");
     $finish;
