@@ -12,4 +12,5 @@ fl2_mshr_stage.sv
 fl2_mshr.sv
 fl2_snoop_engine.sv
 fl2_victim.sv
+fl2_way_walker.sv
 fl2_bank.sv

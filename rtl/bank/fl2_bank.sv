@@ -31,10 +31,12 @@ module fl2_bank
 
   assign cfg.init_done = arr.init_done;
 
-  // Ways out of allocation for every core
+  // Ways out of allocation for every core, and the one of them still being walked
   way_mask_t retired;
+  way_mask_t retiring;
 
-  assign retired = cfg.retired;
+  assign retired  = cfg.retired;
+  assign retiring = cfg.retiring;
 
   // Allocation masks and commit
   way_mask_t [NUM_CORES-1:0] mask_active;
@@ -127,11 +129,8 @@ module fl2_bank
   logic walk_grant;
   logic scrub_grant;
 
-  // The way walker and the scrubber are not built yet
-  assign walk_req = '0;
+  // The scrubber and the error log are not built yet
   assign scrub_req = '0;
-  assign cfg.walk_busy = 1'b0;
-  assign cfg.walk_lost = 1'b0;
   assign cfg.err_valid = 1'b0;
   assign cfg.err_report = '0;
   assign cfg.lost = '0;
@@ -140,6 +139,13 @@ module fl2_bank
   assign work_req = walk_req.valid ? walk_req : scrub_req;
   assign walk_grant = grant_work && walk_req.valid;
   assign scrub_grant = grant_work && !walk_req.valid;
+
+  // Walker results from P2 and the MSHRs working for it
+  logic p2_walk;
+  logic p2_walk_revisit;
+  logic [NUM_MSHRS-1:0] work_mshrs;
+  line_addr_t walk_first;
+  line_addr_t walk_last;
 
   fl2_bank_arb u_arb (
       .clk(clk),
@@ -263,6 +269,12 @@ module fl2_bank
       .tag_rd_double(arr.tag_rd_double),
       .mask_active(mask_active),
       .retired(retired),
+      .retiring(retiring),
+      .walk_first(walk_first),
+      .walk_last(walk_last),
+      .work_mshrs(work_mshrs),
+      .p2_walk(p2_walk),
+      .p2_walk_revisit(p2_walk_revisit),
       .plru_set(plru_set),
       .plru_candidates(plru_candidates),
       .plru_victim(plru_victim),
@@ -506,6 +518,84 @@ module fl2_bank
       .b_id(mem.b_id),
       .b_resp(mem.b_resp)
   );
+
+  // Internal pool. Work may hold at most INTERNAL_MSHRS MSHRs and half of the write-back
+  // entries, counting the work operations in P1 and P2. A work MSHR that has no entry yet
+  // is counted as if it had one, because its clean step may still need it.
+  logic [NUM_MSHRS-1:0] work_mshr_wb;
+  logic [WB_ENTRIES-1:0] work_wb;
+  logic work_p1;
+  logic [MSHR_COUNT_W:0] work_mshr_count;
+  logic [WB_COUNT_W+1:0] work_wb_count;
+  logic [1:0] work_in_flight;
+  logic walk_room;
+
+  assign work_p1 = p1_valid && p1_op.pass == PASS_WORK;
+  assign work_in_flight = 2'(work_p1) + 2'(p2_walk);
+
+  always_comb begin
+    work_mshr_count = (MSHR_COUNT_W + 1)'(work_in_flight);
+    work_wb_count   = (WB_COUNT_W + 2)'(work_in_flight);
+    for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
+      work_mshr_count += (MSHR_COUNT_W + 1)'(work_mshrs[m]);
+      work_wb_count += (WB_COUNT_W + 2)'(work_mshrs[m] && !work_mshr_wb[m]);
+    end
+    for (int unsigned e = 0; e < WB_ENTRIES; e++) begin
+      work_wb_count += (WB_COUNT_W + 2)'(work_wb[e]);
+    end
+  end
+
+  assign walk_room = work_mshr_count < (MSHR_COUNT_W + 1)'(INTERNAL_MSHRS)
+      && work_wb_count < (WB_COUNT_W + 2)'(WB_ENTRIES / 2);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      work_mshrs <= '0;
+      work_mshr_wb <= '0;
+      work_wb <= '0;
+    end else begin
+      work_wb <= work_wb & ~wb_freed;
+      if (wb_alloc.valid && (p2_walk || work_mshrs[wb_alloc.mshr])) begin
+        work_wb[wb_free_idx] <= 1'b1;
+        work_mshr_wb[wb_alloc.mshr] <= 1'b1;
+      end
+      if (mshr_cmd.cmd == MCMD_ALLOC) begin
+        work_mshrs[mshr_cmd.idx] <= mshr_cmd.alloc.work;
+        if (!(wb_alloc.valid && p2_walk)) work_mshr_wb[mshr_cmd.idx] <= 1'b0;
+      end
+      if (mshr_cmd.cmd == MCMD_RETIRE) begin
+        work_mshrs[mshr_cmd.idx] <= 1'b0;
+      end
+    end
+  end
+
+  // Way walker
+  logic walk_busy;
+  logic lost_insert;
+
+  fl2_way_walker #(
+      .BANK_ID(BANK_ID)
+  ) u_walker (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(cfg.walk_start),
+      .cmd(cfg.walk_cmd),
+      .rate(cfg.walk_rate),
+      .room(walk_room),
+      .req(walk_req),
+      .grant(walk_grant),
+      .result(p2_walk),
+      .revisit(p2_walk_revisit),
+      .work_pending(work_mshrs != '0),
+      .range_first(walk_first),
+      .range_last(walk_last),
+      .busy(walk_busy)
+  );
+
+  // The lost-line list is not built yet, so no walk loses a line
+  assign lost_insert   = 1'b0;
+  assign cfg.walk_busy = walk_busy;
+  assign cfg.walk_lost = walk_busy && lost_insert;
 
   // Error events, registered for the error log
   /* verilator lint_off UNUSEDSIGNAL */

@@ -36,6 +36,12 @@ module fl2_bank_decide
     // Allocation policy
     input way_mask_t [NUM_CORES-1:0] mask_active,
     input way_mask_t retired,
+    input way_mask_t retiring,
+
+    // Way walker
+    input line_addr_t walk_first,
+    input line_addr_t walk_last,
+    input logic [NUM_MSHRS-1:0] work_mshrs,
 
     // Victim choice
     output set_idx_t  plru_set,
@@ -98,6 +104,8 @@ module fl2_bank_decide
     output line_data_t d_data,
     output line_strb_t d_strb,
 
+    output logic p2_walk,
+    output logic p2_walk_revisit,
     output logic p1_victim_choice,
     output logic tag_single_event,
     output logic tag_double_event
@@ -127,9 +135,14 @@ module fl2_bank_decide
   assign use_override = p1_override;
   assign row_raw = use_override ? override_row : tag_rd_raw;
   assign row_fixed = use_override ? override_row : tag_rd_fixed;
-  assign row_single = use_override ? '0 : tag_rd_single & ~retired;
-  assign row_double = use_override ? '0 : tag_rd_double & ~retired;
-  assign usable = ~retired & ~row_double;
+  // A retiring way is still looked up and checked until its walk has emptied it, and
+  // only allocation leaves it out
+  way_mask_t ignored;
+
+  assign ignored = retired & ~retiring;
+  assign row_single = use_override ? '0 : tag_rd_single & ~ignored;
+  assign row_double = use_override ? '0 : tag_rd_double & ~ignored;
+  assign usable = ~ignored & ~row_double;
   assign single_error = p1_valid && (row_single != '0);
   assign failed = failed_sets[set] || (row_double != '0);
 
@@ -159,7 +172,7 @@ module fl2_bank_decide
   logic victim_ok;
   tag_entry_t victim_entry;
 
-  assign candidates = mask_active[p1_op.port] & ~p1_cam.set_ways & usable;
+  assign candidates = mask_active[p1_op.port] & ~p1_cam.set_ways & usable & ~retired;
   assign invalid_candidates = candidates & ~valid_ways;
   assign victim_ok = candidates != '0;
   assign plru_set = set;
@@ -192,15 +205,52 @@ module fl2_bank_decide
   tag_entry_t cleaned_entry;
 
   assign internal = p1_op.pass != PASS_PORT;
-  assign line_way = (p1_op.pass inside {PASS_COMPLETE, PASS_BLEND}) ? p1_info.way : hit_way;
+
+  // Walker visits. A set/way visit takes the named way from the corrected row, so a
+  // stuck tag bit cannot send the line to a wrong address, and a by-address visit takes
+  // the hit way.
+  logic walk_op;
+  logic walk_by_way;
+  way_idx_t walk_way;
+  tag_entry_t walk_entry;
+  line_addr_t walk_line;
+  logic walk_present;
+  logic walk_held;
+  op_e walk_opcode;
+  logic work_mshr;
+
+  assign walk_op = p1_op.pass == PASS_WORK && p1_op.work != WORK_SCRUB;
+  assign walk_by_way = !p1_op.by_line;
+  assign walk_way = walk_by_way ? p1_op.way : hit_way;
+  assign walk_entry = walk_by_way ? row_fixed[p1_op.way] : hit_entry_raw;
+  assign walk_line = walk_by_way ? make_line(walk_entry.tag, set, BANK_ID) : p1_op.line;
+  assign walk_present = walk_by_way ? walk_entry.valid && !(tag_rd_double[p1_op.way]
+      && !use_override) && walk_line >= walk_first && walk_line <= walk_last : hit;
+  // A reserved way may still be invalid while its fill is on the way, and a line that
+  // an MSHR is filling may not be in the tags yet, so both count as held
+  assign walk_held = walk_by_way ? p1_cam.set_ways[p1_op.way]
+      : p1_cam.line_hit || p1_cam.victim_hit || (hit && p1_cam.set_ways[hit_way]);
+  assign work_mshr = p1_op.pass == PASS_COMPLETE && work_mshrs[p1_op.mshr];
+
+  always_comb begin
+    unique case (p1_op.work)
+      WORK_CLEAN: walk_opcode = OP_CLEAN_SHARED;
+      WORK_INVALIDATE: walk_opcode = OP_MAKE_INVALID;
+      default: walk_opcode = OP_CLEAN_INVALID;
+    endcase
+  end
+
+  assign line_way = (p1_op.pass inside {PASS_COMPLETE, PASS_BLEND}) ? p1_info.way
+      : walk_op ? walk_way : hit_way;
   // Without a single-bit error the raw row is the corrected row, so decisions use the
   // raw bits and keep the corrector off the P1 path
   assign entry = (p1_op.pass inside {PASS_COMPLETE, PASS_BLEND}) ? row_raw[p1_info.way]
-      : hit_entry_raw;
+      : walk_op ? walk_entry : hit_entry_raw;
 
   fl2_dir u_dir (
-      .op(p1_op.op),
+      .op(walk_op ? walk_opcode : p1_op.op),
       .requester(p1_op.port),
+      .internal(walk_op || work_mshr),
       .entry(entry),
       .fill_tag(tag),
       .snooped(p1_info.snooped),
@@ -255,6 +305,7 @@ module fl2_bank_decide
   logic n_base_line;
   logic n_fail;
   logic n_override;
+  logic n_walk_revisit;
 
   logic is_read_op;
   logic wb_family;
@@ -315,6 +366,7 @@ module fl2_bank_decide
     n_base_line = 1'b0;
     n_fail = 1'b0;
     n_override = 1'b0;
+    n_walk_revisit = 1'b0;
 
     if (!p1_valid) begin
       n_tag_we = 1'b0;
@@ -322,7 +374,9 @@ module fl2_bank_decide
       // Rewrite the corrected row and repeat the operation
       n_tag_we   = 1'b1;
       n_override = 1'b1;
-      if (internal) begin
+      if (p1_op.pass == PASS_WORK) begin
+        n_walk_revisit = walk_op;
+      end else if (internal) begin
         n_mcmd.cmd = MCMD_CANCEL;
         n_mcmd.idx = p1_op.mshr;
         n_mcmd.merge_pass = p1_op.pass == PASS_MERGE;
@@ -545,7 +599,7 @@ module fl2_bank_decide
           n_mcmd.cmd = MCMD_RETIRE;
           n_tag_we = 1'b1;
           n_entry_we = 1'b1;
-          n_rsp_valid = !p1_info.prep;
+          n_rsp_valid = !p1_info.prep && !work_mshr;
           if (p1_info.drain) begin
             n_tag_we   = row_double != '0;
             n_entry_we = 1'b0;
@@ -615,7 +669,39 @@ module fl2_bank_decide
           end
         end
 
-        // Walker and scrubber work is not built yet
+        PASS_WORK: begin
+          // A line held or reserved by a transaction is visited again later. Otherwise the
+          // line is handled like a clean or invalidate hit that has no requester.
+          n_mcmd.alloc.op   = walk_opcode;
+          n_mcmd.alloc.line = walk_line;
+          n_mcmd.alloc.way  = walk_way;
+          n_mcmd.alloc.work = 1'b1;
+          if (walk_op && walk_held) begin
+            n_walk_revisit = 1'b1;
+          end else if (walk_op && walk_present && snoop_targets != '0) begin
+            n_mcmd.cmd = MCMD_ALLOC;
+            n_mcmd.alloc.snoop_targets = snoop_targets;
+            n_mcmd.alloc.snoop_owner = entry_owner;
+          end else if (walk_op && walk_present && walk_opcode != OP_MAKE_INVALID && entry.dirty)
+              begin
+            n_mcmd.cmd = MCMD_ALLOC;
+            n_mcmd.alloc.clean_wb = 1'b1;
+            n_read = 1'b1;
+            n_wb.valid = 1'b1;
+            n_wb.line = walk_line;
+            n_wb.dirty = 1'b1;
+            n_wb.sealed = 1'b1;
+            n_wb.notify = 1'b1;
+            n_to_wb = 1'b1;
+            n_wb_from_alloc = 1'b1;
+          end else if (walk_op && walk_present) begin
+            n_tag_we = 1'b1;
+            n_entry_we = 1'b1;
+            n_entry = hit_entry;
+          end
+        end
+
+        // Scrubber work is not built yet
         default: begin
         end
 
@@ -623,7 +709,17 @@ module fl2_bank_decide
 
       // A request that needs a new MSHR while none is left, besides the one kept for
       // write-backs, waits for any MSHR to be released
-      if (n_mcmd.cmd == MCMD_ALLOC && !n_mcmd.alloc.takeover && !mshr_available && !wb_family) begin
+      if (n_mcmd.cmd == MCMD_ALLOC && !n_mcmd.alloc.takeover && !mshr_available && !wb_family
+          && p1_op.pass == PASS_WORK) begin
+        n_tag_we = row_double != '0;
+        n_read = 1'b0;
+        n_wb = '0;
+        n_to_wb = 1'b0;
+        n_wb_from_alloc = 1'b0;
+        n_mcmd.cmd = MCMD_NONE;
+        n_walk_revisit = 1'b1;
+      end else if (n_mcmd.cmd == MCMD_ALLOC && !n_mcmd.alloc.takeover && !mshr_available
+          && !wb_family) begin
         n_tag_we = row_double != '0;
         n_entry_we = 1'b0;
         n_read = 1'b0;
@@ -694,6 +790,8 @@ module fl2_bank_decide
       p2_single <= 1'b0;
       p2_double <= 1'b0;
       p2_alloc_wb <= 1'b0;
+      p2_walk <= 1'b0;
+      p2_walk_revisit <= 1'b0;
     end else begin
       p2_valid <= p1_valid;
       p2_tag_we <= n_tag_we;
@@ -712,6 +810,8 @@ module fl2_bank_decide
       p2_single <= single_error;
       p2_double <= p1_valid && row_double != '0;
       p2_alloc_wb <= n_wb.valid;
+      p2_walk <= p1_valid && walk_op;
+      p2_walk_revisit <= n_walk_revisit;
     end
   end
 

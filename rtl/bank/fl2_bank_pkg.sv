@@ -193,6 +193,7 @@ package fl2_bank_pkg;
     logic merge;
     logic clean_wb;
     logic drain;
+    logic work;
   } mshr_alloc_t;
 
   typedef struct packed {

@@ -29,6 +29,14 @@ module fl2_bank_resolve
     // Allocation policy
     input way_mask_t [NUM_CORES-1:0] mask_active,
     input way_mask_t retired,
+    input way_mask_t retiring,
+
+    // Way walker
+    input line_addr_t walk_first,
+    input line_addr_t walk_last,
+    input logic [NUM_MSHRS-1:0] work_mshrs,
+    output logic p2_walk,
+    output logic p2_walk_revisit,
 
     // Victim choice
     output set_idx_t plru_set,
@@ -139,6 +147,10 @@ module fl2_bank_resolve
       .override_used(override_used),
       .mask_active(mask_active),
       .retired(retired),
+      .retiring(retiring),
+      .walk_first(walk_first),
+      .walk_last(walk_last),
+      .work_mshrs(work_mshrs),
       .plru_set(plru_set),
       .plru_candidates(plru_candidates),
       .plru_victim(plru_victim),
@@ -190,6 +202,8 @@ module fl2_bank_resolve
       .d_base_line(d_base_line),
       .d_data(d_data),
       .d_strb(d_strb),
+      .p2_walk(p2_walk),
+      .p2_walk_revisit(p2_walk_revisit),
       .p1_victim_choice(p1_victim_choice),
       .tag_single_event(tag_single_event),
       .tag_double_event(tag_double_event)

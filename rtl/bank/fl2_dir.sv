@@ -10,6 +10,7 @@ module fl2_dir
 (
     input op_e op,
     input core_idx_t requester,
+    input logic internal,
     input tag_entry_t entry,
     input tag_t fill_tag,
 
@@ -35,11 +36,13 @@ module fl2_dir
   core_mask_t dropped;
   logic owner_other;
 
-  assign self = core_mask_t'(1) << requester;
+  // Internal work has no requester of its own, so every holder is snooped
+  assign self = internal ? '0 : core_mask_t'(1) << requester;
   assign others = entry.holders & ~self;
   assign owner_mask = entry.owner_valid ? core_mask_t'(1) << entry.owner : '0;
   assign owner_other = entry.owner_valid && (entry.owner != requester);
-  assign writer_is_owner = entry.valid && entry.owner_valid && (entry.owner == requester);
+  assign writer_is_owner = entry.valid && entry.owner_valid && (entry.owner == requester)
+      && !internal;
 
   // Snoops for a hit
   always_comb begin

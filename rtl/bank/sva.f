@@ -5,3 +5,4 @@ fl2_bank_decide_sva.sv
 fl2_bank_update_sva.sv
 fl2_mshr_sva.sv
 fl2_victim_sva.sv
+fl2_way_walker_sva.sv

@@ -14,6 +14,7 @@ interface fl2_cfg_bus_if;
 
   // Way walker
   way_mask_t retired;
+  way_mask_t retiring;
   logic [NUM_BANKS-1:0] walk_start;
   walk_cmd_t walk_cmd;
   logic [7:0] walk_rate;
@@ -39,6 +40,7 @@ interface fl2_cfg_bus_if;
       input commit_done,
       input init_done,
       output retired,
+      output retiring,
       output walk_start,
       output walk_cmd,
       output walk_rate,
@@ -61,6 +63,7 @@ interface fl2_cfg_bus_if;
       output commit_done,
       output init_done,
       input retired,
+      input retiring,
       input walk_start,
       input walk_cmd,
       input walk_rate,

@@ -3,7 +3,8 @@
 // commit and walk_start are one-cycle pulses. The bank loads mask_next into its own
 // active masks at a cycle with no victim choice in P1 and raises commit_done once no
 // reservation made under the old masks is left; commit_done stays high until the next
-// commit. retired holds the ways that no core may allocate into, retiring ways included.
+// commit. retired holds the ways that no core may allocate into, retiring ways included,
+// and retiring the one still being walked, whose lines lookups must keep finding.
 // walk_busy is high from the cycle after walk_start until the bank has finished the walk.
 interface fl2_cfg_if;
   import fl2_pkg::*;
@@ -16,6 +17,7 @@ interface fl2_cfg_if;
 
   // Way walker
   way_mask_t retired;
+  way_mask_t retiring;
   logic walk_start;
   walk_cmd_t walk_cmd;
   logic [7:0] walk_rate;
@@ -41,6 +43,7 @@ interface fl2_cfg_if;
       input commit_done,
       input init_done,
       output retired,
+      output retiring,
       output walk_start,
       output walk_cmd,
       output walk_rate,
@@ -63,6 +66,7 @@ interface fl2_cfg_if;
       output commit_done,
       output init_done,
       input retired,
+      input retiring,
       input walk_start,
       input walk_cmd,
       input walk_rate,

@@ -168,8 +168,7 @@ module fl2_reconfig
   assign range_span = maint_last - maint_first;
   assign range_ok = maint_last >= maint_first;
   assign range_large = 64'(range_span) >= 64'(CACHE_LINES);
-  assign maint_accept = maint_write && walk_idle && maint_op != 2'd0
-      && (!maint_range || range_ok);
+  assign maint_accept = maint_write && walk_idle && maint_op != 2'd0 && (!maint_range || range_ok);
   assign maint_reject = maint_write && !maint_accept;
 
   // Walk command, built once when the command is accepted
@@ -177,9 +176,9 @@ module fl2_reconfig
   logic [NUM_BANKS-1:0] walk_banks;
   logic walk_finish;
 
-  assign walk_finish = walk_step == STEP_WAIT_BANKS && cfg.walk_busy == '0;
+  assign walk_finish   = walk_step == STEP_WAIT_BANKS && cfg.walk_busy == '0;
   assign retire_finish = (walk_finish && walk_retire) || recommission_accept;
-  assign maint_finish = walk_finish && !walk_retire;
+  assign maint_finish  = walk_finish && !walk_retire;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -229,7 +228,7 @@ module fl2_reconfig
 
       if (recommission_accept) begin
         retired_ways <= retired_ways & ~command_bit;
-        retire_way <= way_idx_t'(command_way);
+        retire_way   <= way_idx_t'(command_way);
       end
 
       if (maint_accept) begin
@@ -262,6 +261,7 @@ module fl2_reconfig
   assign cfg.walk_cmd = walk_cmd;
   assign cfg.walk_rate = walk_rate;
   assign cfg.retired = out_of_use;
+  assign cfg.retiring = retiring;
 
   // Status, cleared by software or by the next accepted command of the same kind
   logic commit_done;

@@ -142,13 +142,13 @@ module fl2_regs
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      maint_way <= '0;
-      maint_set <= '0;
-      maint_bank <= '0;
-      maint_all <= 1'b0;
+      maint_way   <= '0;
+      maint_set   <= '0;
+      maint_bank  <= '0;
+      maint_all   <= 1'b0;
       maint_first <= '0;
-      maint_last <= '0;
-      walk_rate <= WALK_RATE_RESET;
+      maint_last  <= '0;
+      walk_rate   <= WALK_RATE_RESET;
     end else if (write) begin
       unique case (word_addr)
         ADDR_MAINT_SETWAY: begin
@@ -163,8 +163,8 @@ module fl2_regs
           if (byte_mask[SETWAY_ALL]) maint_all <= write_bits[SETWAY_ALL];
         end
         ADDR_MAINT_START: maint_first <= (maint_first & ~line_mask) | line_bits;
-        ADDR_MAINT_END: maint_last <= (maint_last & ~line_mask) | line_bits;
-        ADDR_WALK_RATE: walk_rate <= (walk_rate & ~byte_mask[7:0]) | write_bits[7:0];
+        ADDR_MAINT_END:   maint_last <= (maint_last & ~line_mask) | line_bits;
+        ADDR_WALK_RATE:   walk_rate <= (walk_rate & ~byte_mask[7:0]) | write_bits[7:0];
         default: begin
         end
       endcase
@@ -295,10 +295,10 @@ module fl2_regs
       ADDR_ID: read_data = ID_VALUE;
       ADDR_BUILD: read_data = BUILD_VALUE;
       ADDR_STATUS: begin
-        read_data[STATUS_INIT_DONE] = init_done;
+        read_data[STATUS_INIT_DONE]   = init_done;
         read_data[STATUS_COMMIT_BUSY] = commit_status[0];
         read_data[STATUS_RETIRE_BUSY] = retire_status[0];
-        read_data[STATUS_MAINT_BUSY] = maint_status[0];
+        read_data[STATUS_MAINT_BUSY]  = maint_status[0];
       end
       ADDR_COMMIT_STATUS: read_data = APB_DATA_W'(commit_status);
       ADDR_IRQ_STATUS: read_data = APB_DATA_W'(irq_status);

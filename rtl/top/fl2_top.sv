@@ -293,6 +293,7 @@ module fl2_top
     assign cfg_bus.commit_done[bank] = bank_cfg[bank].commit_done;
     assign cfg_bus.init_done[bank] = bank_cfg[bank].init_done;
     assign bank_cfg[bank].retired = cfg_bus.retired;
+    assign bank_cfg[bank].retiring = cfg_bus.retiring;
     assign bank_cfg[bank].walk_start = cfg_bus.walk_start[bank];
     assign bank_cfg[bank].walk_cmd = cfg_bus.walk_cmd;
     assign bank_cfg[bank].walk_rate = cfg_bus.walk_rate;

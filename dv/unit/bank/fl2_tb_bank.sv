@@ -198,6 +198,83 @@ module fl2_tb_bank;
     return counts.exists(line) ? counts[line] : 0;
   endfunction
 
+  // Visits the walker had to repeat, counted from the P2 outcome
+  longint unsigned walk_revisits;
+
+  always @(posedge clk) begin
+    if (!rst_n) walk_revisits <= 0;
+    else if (u_bank.p2_walk && u_bank.p2_walk_revisit) walk_revisits <= walk_revisits + 1;
+  end
+
+  // Start a walk and wait until the bank reports it finished
+  task automatic walk(work_kind_e kind, walk_scope_e scope, int unsigned way, int unsigned set,
+                      line_addr_t first, line_addr_t last, output longint took,
+                      input int unsigned limit = 20000);
+    walk_cmd_t command;
+    longint started;
+    command = '0;
+    command.kind = kind;
+    command.scope = scope;
+    command.way = way_idx_t'(way);
+    command.set = set_idx_t'(set);
+    command.first_line = first;
+    command.last_line = last;
+    @(posedge clk);
+    if (kind == WORK_RETIRE) begin
+      u_env.retired  <= u_env.retired | one_way(way);
+      u_env.retiring <= one_way(way);
+    end
+    u_env.walk_cmd <= command;
+    u_env.walk_start <= 1'b1;
+    @(posedge clk);
+    u_env.walk_start <= 1'b0;
+    started = model.cycle;
+    @(posedge clk);
+    while (bank_cfg.walk_busy && model.cycle - started < limit) @(posedge clk);
+    took = model.cycle - started;
+    u_env.retiring <= '0;
+    if (bank_cfg.walk_busy) begin
+      tb_error($sformatf("%s: %s walk not done after %0d cycles", test_name, kind.name(), limit));
+    end
+  endtask
+
+  function automatic longint unsigned memory_writes();
+    longint unsigned total;
+    total = 0;
+    foreach (model.aw_count[line]) total += model.aw_count[line];
+    return total;
+  endfunction
+
+  function automatic int unsigned valid_in_way(int unsigned way);
+    tag_row_t row;
+    int unsigned count;
+    count = 0;
+    for (int unsigned set = 0; set < SETS_PER_BANK; set++) begin
+      row = model.read_tag_row(set);
+      if (row[way].valid) count++;
+    end
+    return count;
+  endfunction
+
+  // Every line of the range that the model knows is up to date in memory, and no L2
+  // entry of it is dirty
+  function automatic void expect_memory_current(string what, line_addr_t first_line = '0,
+                                                line_addr_t last_line = '1);
+    line_data_t value;
+    int way;
+    foreach (model.shadow[key]) begin
+      if (!model.shadow_current(key).known || key < first_line || key > last_line) continue;
+      value = memory_read(key);
+      if (value != model.shadow_current(key).value) begin
+        tb_error($sformatf("%s: %s: memory copy of line %h is old", test_name, what, key));
+      end
+      way = model.find_way(key);
+      if (way >= 0 && model.tag_entry(key).dirty) begin
+        tb_error($sformatf("%s: %s: line %h still L2-dirty", test_name, what, key));
+      end
+    end
+  endfunction
+
   // ---------------------------------------------------------------------------------
   // Directed tests
 
@@ -739,6 +816,105 @@ module fl2_tb_bank;
     commit(all_ways());
   endtask
 
+  // Retirement meets a fill that has reserved the retiring way
+  task automatic test_retire_fill();
+    way_mask_t [NUM_CORES-1:0] masks;
+    line_addr_t line;
+    int id;
+    int fill;
+    longint took;
+    int unsigned retire_way;
+    retire_way = 2;
+    line = line_at(12'h1C1, 17);
+    masks = all_ways();
+    masks[0] = one_way(retire_way) | one_way(5);
+    commit(masks);
+    u_mem.latency_min = 150;
+    u_mem.latency_max = 150;
+    fill = model.issue(0, OP_READ_SHARED, line);
+    while (count_of(model.ar_count, line) == 0) @(posedge clk);
+    walk(WORK_RETIRE, WALK_WAY, retire_way, 0, '0, '1, took);
+    expect_true(model.requests[fill].phase == REQ_DONE, "walk ended before the reserved fill");
+    expect_true(walk_revisits > 0, "the walker never found the reserved way");
+    expect_true(valid_in_way(retire_way) == 0, "retired way still holds a line");
+    expect_true(model.find_way(line) != int'(retire_way), "line left in the retired way");
+    u_mem.latency_min = 20;
+    u_mem.latency_max = 40;
+    run(1, OP_READ_SHARED, line, id);
+    run(0, OP_READ_UNIQUE, line_at(12'h1C2, 17), id);
+    expect_true(model.find_way(line_at(12'h1C2, 17)) == 5, "miss allocated outside its ways");
+    $display("MEASURE retire_fill cycles=%0d revisits=%0d", took, walk_revisits);
+  endtask
+
+  // Retirement under random traffic, then more traffic with the way out of use
+  task automatic test_retire_walk();
+    int unsigned retire_way;
+    int unsigned held_lines;
+    longint took;
+    longint unsigned writes;
+    setup_random(4, 6, 1500);
+    run_random(100000);
+    model.random_budget = 4000;
+    model.random_enabled = 1'b1;
+    cycles(300);
+    retire_way = model.rng.below(NUM_WAYS);
+    held_lines = valid_in_way(retire_way);
+    writes = memory_writes();
+    walk(WORK_RETIRE, WALK_WAY, retire_way, 0, '0, '1, took);
+    expect_true(held_lines > 0, "retired way held no line when the walk started");
+    expect_true(valid_in_way(retire_way) == 0, "retired way still holds a line after the walk");
+    $display("MEASURE retire_walk cycles=%0d lines=%0d revisits=%0d writes=%0d", took, held_lines,
+             walk_revisits, memory_writes() - writes);
+    run_random(200000);
+    drain();
+    expect_true(valid_in_way(retire_way) == 0, "line allocated into the retired way");
+  endtask
+
+  // Clean every entry after traffic has stopped, so memory must then be current
+  task automatic test_maint_clean();
+    longint took;
+    longint unsigned writes;
+    setup_random(4, 6, 2000);
+    run_random(100000);
+    drain();
+    writes = memory_writes();
+    walk(WORK_CLEAN, WALK_ALL, 0, 0, '0, '1, took);
+    expect_true(memory_writes() > writes, "the clean wrote nothing to memory");
+    expect_memory_current("after clean");
+    $display("MEASURE maint_clean cycles=%0d writes=%0d", took, memory_writes() - writes);
+    setup_random(4, 6, 1000);
+    run_random(100000);
+  endtask
+
+  // Clean and invalidate an address range under traffic, by address
+  task automatic test_maint_range();
+    longint took;
+    line_addr_t range_start;
+    line_addr_t range_end;
+    int unsigned gone;
+    setup_random(4, 6, 2000);
+    run_random(100000);
+    drain();
+    range_start = model.pool[0];
+    range_end = model.pool[0];
+    foreach (model.pool[index]) begin
+      if (model.pool[index] < range_start) range_start = model.pool[index];
+      if (model.pool[index] > range_end) range_end = model.pool[index];
+    end
+    range_end = range_start + (range_end - range_start) / 2;
+    walk(WORK_CLEAN_INVALIDATE, WALK_RANGE, 0, 0, range_start, range_end, took, 200000);
+    gone = 0;
+    foreach (model.pool[index]) begin
+      if (model.pool[index] >= range_start && model.pool[index] <= range_end) begin
+        expect_true(model.find_way(model.pool[index]) < 0, "line of the range still valid");
+        gone++;
+      end
+    end
+    expect_true(gone > 0, "no line of the pool in the range");
+    expect_memory_current("after clean and invalidate", range_start, range_end);
+    $display("MEASURE maint_range cycles=%0d lines=%0d", took, gone);
+  endtask
+
   // One grant per cycle with every port streaming hits to its own sets
   task automatic test_throughput();
     longint start_grants;
@@ -925,6 +1101,10 @@ module fl2_tb_bank;
       "random_narrow": test_random_narrow();
       "random_private": test_random_private();
       "random_reset": test_random_reset();
+      "retire_fill": test_retire_fill();
+      "retire_walk": test_retire_walk();
+      "maint_clean": test_maint_clean();
+      "maint_range": test_maint_range();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
 

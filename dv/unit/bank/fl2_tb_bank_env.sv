@@ -56,11 +56,20 @@ module fl2_tb_bank_env
     cfg.commit <= model.drive_commit;
   end
 
-  // Retirement, walks, scrubbing and lost-line clears stay idle in these tests
-  assign cfg.retired = '0;
-  assign cfg.walk_start = 1'b0;
-  assign cfg.walk_cmd = '0;
-  assign cfg.walk_rate = 8'd8;
+  // Retirement and walks, set by the tests that use them
+  way_mask_t retired = '0;
+  way_mask_t retiring = '0;
+  logic walk_start = 1'b0;
+  walk_cmd_t walk_cmd = '0;
+  logic [7:0] walk_rate = 8'd8;
+
+  assign cfg.retired = retired;
+  assign cfg.retiring = retiring;
+  assign cfg.walk_start = walk_start;
+  assign cfg.walk_cmd = walk_cmd;
+  assign cfg.walk_rate = walk_rate;
+
+  // Scrubbing and lost-line clears stay idle in these tests
   assign cfg.scrub_enable = 1'b0;
   assign cfg.scrub_interval = 24'h00_1000;
   assign cfg.lost_clear = 1'b0;

@@ -336,6 +336,7 @@ module fl2_bank_smoke_tb;
 
   // Retirement, walks, scrubbing and lost-line clears stay idle in these tests
   assign cfg.retired = '0;
+  assign cfg.retiring = '0;
   assign cfg.walk_start = 1'b0;
   assign cfg.walk_cmd = '0;
   assign cfg.walk_rate = 8'd8;
