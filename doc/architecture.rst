@@ -54,7 +54,12 @@ Units
        bank_update, bank_deliver, plru, dir
      - one per bank
      - Arbitration, P0 to P3, same-set blocking, directory next state,
-       victim choice within the allowed ways, responses, mask commit
+       victim choice within the allowed ways, responses, mask commit,
+       internal work pool
+   * - Way walker
+     - way_walker
+     - one per bank
+     - Visits of a retirement or maintenance walk, pacing, revisits
    * - MSHR tracker
      - mshr, mshr_entries, mshr_stage
      - one per bank
@@ -79,9 +84,10 @@ Units
      - per array
      - Map arrays onto IHP SG13G2 macros or flops
    * - Registers
-     - regs
+     - regs, reconfig
      - one
-     - APB4 slave, register file, commit sequencing, interrupts
+     - APB4 slave, register file, interrupts, and in ``fl2_reconfig`` the
+       checks and sequencing of commits, retirements and maintenance
    * - Top level
      - top
      - one
@@ -94,13 +100,10 @@ packed structs of ``fl2_bank_pkg`` instead. Every unit is written for the
 large, small and formal builds. The formal build has one bank and two cores,
 so nothing may assume more than one bank or more than two cores.
 
-Several parts of the plan are not built yet and have no module: way
-retirement and the way walker, the set/way and address-range maintenance
-operations, the scrubber, the error log and the lost-line list. Where they
-will sit is described below, each marked planned. Until they exist the
-retired-way mask in the banks is tied to zero, the pool of MSHRs for internal
-work is not used, and the error events that each bank registers are read by
-nothing.
+Several parts of the plan are not built yet and have no module: the
+scrubber, the error log and the lost-line list. Where they will sit is
+described below, each marked planned. Until they exist the error events that
+each bank registers are read by nothing.
 
 Arrays and macros
 -----------------
@@ -199,9 +202,9 @@ Bank pipeline
 snoop completions, second passes of partial writes) go first, and the ports
 are served round-robin behind them. A port request is granted only if an MSHR
 and a write-back entry are free for it, counting the requests already in P1
-and P2, and a partial write also needs the staging register. The way walker
-and the scrubber will be internal sources too once they are built. Every
-operation then flows through four stages.
+and P2, and a partial write also needs the staging register. Work from the
+way walker (and later the scrubber) is granted after the internal passes and
+ahead of the ports. Every operation then flows through four stages.
 
 .. list-table::
    :header-rows: 1
@@ -266,8 +269,8 @@ RAM would be simpler, but a stuck bit would then make every access to the set
 replay forever, the retirement walk included. There is one such register per
 bank, and an error in another set can take it only after the held row has
 been used once. Entries of retired ways are ignored by the compare and the
-checks, so retiring the way that holds a stuck bit will silence it (the
-retired-way mask is tied to zero until retirement is built).
+checks, so retiring the way that holds a stuck bit silences it once its walk
+has ended.
 
 A double-bit error in a tag entry loses the line's address and holders, so
 the dirty data and any L1 copies cannot be found. The bank marks the set
@@ -356,9 +359,8 @@ number. The MSHR keeps a waiter bit per port, and when it retires it wakes the
 next waiter in round-robin order and keeps the line reserved until that
 waiter returns. A waiting request is therefore passed by at most one
 transaction from every other source. Of the ``NUM_MSHRS`` per bank at most
-``INTERNAL_MSHRS`` will serve internal work, so the walker and scrubber can
-never starve requests. That pool is planned and unused today, because no
-internal engine is built yet.
+``INTERNAL_MSHRS`` serve internal work, so the walker (and later the
+scrubber) can never starve requests.
 
 Only ReadShared and ReadNoSnoop merge, and only onto a ReadShared or
 ReadNoSnoop fill. Such merged readers are NACKed and woken together when the
@@ -422,8 +424,8 @@ misses waits for any pending write-back of the line, so it is answered only
 once memory is up to date. A write that merges after the clean's copy was
 taken leaves the line dirty.
 
-Each bank has ``WB_ENTRIES`` write-back entries, at most half of them to be
-used by internal work once that is built. AXI IDs are ``{bank, MSHR}`` for reads and ``{bank, entry}``
+Each bank has ``WB_ENTRIES`` write-back entries, at most half of them used
+by internal work. AXI IDs are ``{bank, MSHR}`` for reads and ``{bank, entry}``
 for writes. At most one write per line is in flight, because AXI orders
 neither a read behind a write nor two writes with different IDs. A bank
 therefore holds back an AR or a new write-back entry whose line matches one
@@ -435,8 +437,10 @@ each, round-robin, into output registers, and every AXI output comes from a
 flop. Each accepted AW queues its bank number in a four-deep W order queue,
 so W beats leave in AW order, and W may appear before its AW handshake as
 AXI allows. R beats go back through a two-entry buffer and B through a
-register, so they reach the bank one cycle after their AXI handshake. Once
-the way walker exists, request-driven traffic will be served ahead of it.
+register, so they reach the bank one cycle after their AXI handshake. The
+plan serves request-driven traffic ahead of the way walker here, which is not
+built yet, so walker write-backs compete with request write-backs
+round-robin.
 
 ECC
 ---
@@ -505,31 +509,87 @@ Reconfiguration and maintenance
 -------------------------------
 
 Software writes per-core allocation masks into shadow registers and then
-commits them. ``fl2_regs`` checks a commit when it is written and rejects
-masks that leave a core with no usable way. An accepted commit takes a copy of
-the shadow masks, waits for tag initialisation if it has to, and sends one
-commit pulse to every bank. The copy becomes ``MASK_ACTIVE`` once every bank
-reports done.
+commits them. ``fl2_reconfig``, inside the register block, checks a commit
+when it is written and rejects masks that leave a core with no way that is
+neither retired nor retiring. An accepted commit takes a copy of the shadow
+masks, waits for tag initialisation if it has to, and sends one commit pulse
+to every bank. The copy becomes ``MASK_ACTIVE`` once every bank reports done.
 
 While a commit is pending a bank grants no port request. It loads the new
 masks in the first cycle with no port operation in P1, so no victim choice is
 in flight, and reports done once every fill that was pending in that cycle
 has landed. We do not move such reservations to an allowed way. Doing so
 would run at internal priority and could need a second eviction, which would
-break the 16-cycle stall limit. This part is built.
+break the 16-cycle stall limit.
 
-Retirement, recommissioning and the maintenance operations are planned.
-Retiring a way takes it out of allocation for every core at once (rejected if
-a core would be left without a way) and starts the way walker in every bank.
-The walker sends one internal operation per set through the pipeline at the
-``WALK_RATE`` pace, each on an internal MSHR and paced by free write-back
-entries. A valid line in the way is back-invalidated with CleanInvalid,
-written back if dirty, and invalidated. A set whose fill into the way is still
-outstanding is visited again after that fill lands. Recommissioning clears
-the retired bit. Set/way clean, invalidate and clean-and-invalidate use the
-same walker, and address-range operations send one by-address operation per
-line to its bank, or walk by set and way with an address compare when the
-range is larger than the cache.
+Retirement and maintenance
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Retirement and the maintenance operations share one walker per bank
+(``fl2_way_walker``), so ``fl2_reconfig`` runs one of them at a time. A
+retirement adds the way to the ``retired`` mask that every bank leaves out of
+victim choice, and to the ``retiring`` mask, and then sends a walk command to
+every bank. Lookups and tag checks keep using a retiring way, because its
+lines are still there until the walker has removed them. Once the walk has
+ended the way moves to ``RETIRED``, and lookups and tag checks ignore it. A set/way operation on one entry goes to its bank only. The
+retired mask is registered before the walk starts, so a victim choice in P1
+either already leaves the way out or has reserved it by the time the walker's
+visit to that set reaches P0.
+
+The walker issues one visit at a time as a work request to the arbiter, at
+most one every ``WALK_RATE`` cycles. A visit names a set and way, or for a
+range of lines an address. It steps through one entry, every set of a way,
+every set and way, or the lines of the range that map to its bank (from the
+first such line, in steps of ``NUM_BANKS``). A range longer than the cache is
+sent as a walk of every set and way, and P1 compares each valid line with the
+range instead.
+
+In P1 a set/way visit takes the named way's entry from the corrected tag row,
+and a by-address visit takes the hit way. The visit then does one of the
+following:
+
+* The entry is invalid, outside the range, or has a tag double-bit error, so
+  nothing is done. A by-address visit that misses is the same.
+* The way is held or reserved by an MSHR or a woken waiter (the CAM's
+  ``set_ways``), or a by-address visit finds its line busy, so P2 reports a
+  revisit. The same happens when the visit would need an MSHR and none is
+  free apart from the one kept for write-backs, or when a single-bit tag
+  error made P2 rewrite the row.
+* Otherwise the line is treated like a CleanShared, MakeInvalid or
+  CleanInvalid hit (for clean, invalidate, and clean-and-invalidate or
+  retirement) that has no requester, so every holder is snooped. A line with
+  holders, or a dirty line to be cleaned, gets an MSHR. A clean line with no
+  holders is rewritten at once (invalid, or unchanged for a clean).
+
+An MSHR allocated by a visit is marked as work. It runs the same steps as a
+clean request: snoops, a copy of the newest data into a write-back entry,
+the wait for the B, and a completion pass that writes the entry invalid or
+clean. Its completion pass sends no response. Handling a visit like an
+eviction without a fill looks simpler, but a WriteBack that merges into an
+eviction lands only in the write-back entry, so a clean would leave a stale
+L2 copy marked clean. The clean steps already keep a write that merges after
+the copy for memory as L2-dirty data.
+
+Revisits go into a queue of four in the walker, which is served once the
+sequence is done or the queue is full. A visit is therefore repeated after
+the fill, eviction or snoop that held the way has ended, and a line that
+landed in a retiring way after the walk started is removed by the repeat. The
+walk ends when the sequence and the queue are empty and every work MSHR has
+retired. ``fl2_reconfig`` then sets ``RETIRED`` or the maintenance status.
+
+The bank keeps the internal pool. It counts the work MSHRs, the write-back
+entries that internal work holds, and the work MSHRs that may still need an
+entry, plus any work operation in P1 or P2. The walker may only request while
+fewer than ``INTERNAL_MSHRS`` MSHRs and fewer than half of the write-back
+entries are taken or promised, and the arbiter still needs a free write-back
+entry for a visit that may clean. ``fl2_way_walker_sva`` checks these limits,
+the one-visit-at-a-time handshake and that no miss allocates into a way that
+was retired when its victim was chosen.
+
+Recommissioning clears the retired bit at once and needs no walk. A
+retirement is rejected while a commit could still leave a core without a way
+under either the old or the new masks, because banks switch masks at
+different cycles.
 
 Reset
 -----
@@ -538,8 +598,8 @@ Reset clears every control flop. Each bank then writes every tag row to all
 zeros, which is the invalid entry with correct check bits, one set per cycle,
 with its ready outputs held low until it is done. APB takes a transfer whose
 setup phase is in the first cycle after reset (``apb_pready`` is low in that
-cycle), while commits (and later retirements, maintenance and the
-scrubber) wait for every bank to finish initialising and show busy meanwhile.
+cycle), while commits, retirements and maintenance (and later the scrubber)
+wait for every bank to finish initialising and show busy meanwhile.
 A command written straight after reset could otherwise walk rows that still
 hold random data.
 
@@ -681,17 +741,18 @@ The measured column gives the figure and the make target that produced it.
        pass
      - 25.03 lines per 100 cycles with the memory R channel always busy
        (``make perf-stream``)
-   * - Way retirement (planned)
+   * - Way retirement
      - 2,000 cycles
      - 256 lines in the large build. A fully dirty way needs 1,024 W beats,
        so it fits only while the traffic uses under about 45% of W. One set
        per 8 cycles per bank, with up to 4 internal MSHRs per bank.
-     - Not built
-   * - Bandwidth loss in retirement (planned)
+     - Not measured at the top level yet. The bank unit test
+       ``retire_walk`` reports its walk time (``make -C dv/unit/bank test``)
+   * - Bandwidth loss in retirement
      - 15%
      - The walker takes at most 2 pipeline slots in 8 and half the
-       write-back entries, and yields AXI to requests
-     - Not built
+       write-back entries. Yielding AXI to requests is not built.
+     - Not measured
    * - Clock
      - 80 MHz, slow corner
      - Longest planned paths are the tag RAM (5.3 ns) through compare to the

@@ -5,8 +5,10 @@ The architecture was reviewed before any RTL was written, by reviewers who
 had only the requirements and the plan and who reported only faults they
 could show with a concrete case. Rows A1 to A15 come from that review. A
 second review of the amended plan, worked on paper with nothing run, gave
-rows B1 to B6. Every fix below is part of the current architecture, and two
-of them (B2 and B5) replace parts of earlier fixes (A3 and A15). Some of the
+rows B1 to B6. Rows C1 and C2 come from working cases through the design of
+the way walker and the reconfiguration engine on paper before their RTL.
+Every fix below is part of the current architecture, and two of them (B2 and
+B5) replace parts of earlier fixes (A3 and A15). Some of the
 fixes belong to features that are not built yet, and the last column says
 which.
 
@@ -109,7 +111,8 @@ already handled, not built yet or still open.
        in its set. A retirement that would leave a core without a way is
        rejected.
      - Fill errors: bank unit ``fill_error``, top-level
-       ``test_fill_error_reserved_ways`` pending. Retirement: not built,
+       ``test_fill_error_reserved_ways`` pending. Retirement: register unit
+       test (``make -C dv/unit/regs test``), top-level
        ``test_retire_reject`` pending.
    * - A8
      - The scrubber read X with a single-bit error, and its correction write
@@ -134,8 +137,8 @@ already handled, not built yet or still open.
      - Data corruption
      - Commits, retirements, maintenance and the scrubber wait until every
        bank has initialised its tags, and show busy meanwhile.
-     - Commits: ``test_first_cycle_access``. Retirement, maintenance and
-       scrubber: not built.
+     - Commits: ``test_first_cycle_access``. Retirement and maintenance
+       written in the first cycle: register unit test. Scrubber: not built.
    * - A10
      - Retiring a fully dirty way of the large build writes 1,024 beats on
        the one W channel, which a 512-cycle estimate ignored, and four
@@ -144,7 +147,9 @@ already handled, not built yet or still open.
      - Eight write-back entries per bank, at most half for internal work.
        The walker is paced by free entries and yields AXI to requests. The
        measurement states its workload and W load.
-     - Not built, ``test_retire_time`` pending
+     - Walker pacing and the pool limits are built and checked by
+       ``fl2_way_walker_sva``. Yielding AXI to requests is not built.
+       ``test_retire_time`` pending.
    * - A11
      - Re-pointing every MSHR whose reserved way became forbidden ran at
        internal priority and could need a second eviction, stalling requests
@@ -215,8 +220,8 @@ already handled, not built yet or still open.
      - The replay runs from the corrected row held in a register with the
        set still blocked. Tag entries of retired ways are ignored in lookup
        and in error checks.
-     - Fixed, ``test_stuck_tag_bit``. Ignoring retired ways is not built
-       yet, because retirement is not.
+     - Fixed, ``test_stuck_tag_bit``. Retired ways are ignored since
+       retirement was built, with no test of a stuck bit in a retired way.
    * - B4
      - An owner in UniqueClean answers a snoop IsShared high without data
        when it keeps a shared copy. The MSHR waited for a merging write that
@@ -246,6 +251,25 @@ already handled, not built yet or still open.
        and Evict, chosen by AWSNOOP at acceptance. These may be dispatched
        past blocked WriteNoSnoops.
      - Fixed, ``test_nosnoop_fill_writeback``
+   * - C1
+     - A set/way clean handled like an eviction without a fill. The owner's
+       WriteBack crossing the CleanShared snoop merged into the write-back
+       entry only, the clean then cleared L2-dirty, and the L2 kept the old
+       data marked clean while memory had the new data.
+     - Data corruption
+     - A walker visit is handled like a CleanShared, MakeInvalid or
+       CleanInvalid hit with no requester, under an MSHR marked as work,
+       so merges follow the rules of a clean.
+     - Fixed, bank unit ``maint_clean`` and ``retire_walk`` (random
+       traffic with crossing write-backs)
+   * - C2
+     - A retirement accepted during a commit was checked against the active
+       masks only. The commit's new masks gave a core only the retiring way,
+       so once the commit finished that core had no way left.
+     - Deadlock
+     - While a commit is busy a retirement must leave every core a way
+       under both the old and the new masks.
+     - Fixed, register unit test
    * - V1
      - The case files replay the counterexamples of the protocol models, but
        the case format could not set allocation masks, so the cases that

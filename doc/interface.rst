@@ -488,9 +488,9 @@ then on, so every transfer after reset completes without a wait state.
 A request presented in the first cycle after reset is held by its low ready
 until initialisation ends and then proceeds normally. Because every tag entry
 is invalid, its line misses and is fetched from memory. An APB command written
-in the first cycle (a commit, and later a retirement, maintenance operation
-or scrubber enable) is recorded, shows busy, and starts only after every bank
-has initialised.
+in the first cycle (a commit, a retirement or a maintenance operation, and
+later a scrubber enable) is recorded, shows busy, and starts only after every
+bank has initialised.
 
 ACE transactions
 ----------------
@@ -805,15 +805,15 @@ cycles.
        requester
    * - CleanShared
      - 1000
-     - CleanShared, and set/way or address-range clean (planned)
+     - CleanShared, and set/way or address-range clean
    * - CleanInvalid
      - 1001
      - ReadUnique, CleanUnique, MakeUnique, WriteNoSnoop, CleanInvalid,
        back-invalidation of a victim, retirement and clean-and-invalidate
-       maintenance (planned)
+       maintenance
    * - MakeInvalid
      - 1101
-     - MakeInvalid, and set/way or address-range invalidate (planned)
+     - MakeInvalid, and set/way or address-range invalidate
 
 A back-invalidation goes to every holder of the victim line, including the
 core whose miss caused the eviction. The directory is a superset, so a snoop
@@ -963,16 +963,16 @@ line ahead of it.
    * - Memory read and write of one line, or two writes of one line
      - Never in flight together (see `AXI4 master`_)
    * - Request meets a set/way or range maintenance operation, or the way
-       walker, on one line (planned)
+       walker, on one line
      - Performed one after the other, order free
    * - Way walker reaches a set whose fill into the retiring way is
-       outstanding (planned)
+       outstanding
      - The set is visited again after the fill lands, and the line is then
        evicted
    * - Scrubber correction meets a newer write to the line (planned)
      - The correction is a second pass that holds the line, so the newer
        data is never overwritten
-   * - Commit and retirement at once (planned)
+   * - Commit and retirement at once
      - Both proceed. A retired or retiring way is never allocated, whatever
        the masks say.
    * - Command written before initialisation ends
@@ -1089,7 +1089,8 @@ six zero bits (the formal build has no bank field). In the large build each bank
 RM_IHPSG13_2P_64x32 macros side by side, and bit ``b`` of a row is bit
 ``b mod 32`` of macro ``b / 32``.
 
-Entries of retired ways are ignored by lookup and by error checks.
+Entries of retired ways are ignored by lookup and by error checks. A way that
+is being retired is still looked up and checked until its walk has ended.
 
 Data array
 ~~~~~~~~~~
@@ -1304,55 +1305,55 @@ register reads zero until it is built.
      - RETIRE
      - WO
      -
-     - Planned
+     - Built
      - Retire a way
    * - 0x054
      - RECOMMISSION
      - WO
      -
-     - Planned
+     - Built
      - Return a retired way to use
    * - 0x058
      - RETIRED
      - RO
      - 0
-     - Planned
+     - Built
      - Retired ways
    * - 0x05C
      - RETIRE_STATUS
      - RO, W1C
      - 0
-     - Planned
+     - Built
      - Retirement progress
    * - 0x060
      - MAINT_CMD
      - WO
      -
-     - Planned
+     - Built
      - Start a maintenance operation
    * - 0x064
      - MAINT_SETWAY
      - RW
      - 0
-     - Planned
+     - Built
      - Target of a set/way operation
    * - 0x068
      - MAINT_START
      - RW
      - 0
-     - Planned
+     - Built
      - First line of a range operation
    * - 0x06C
      - MAINT_END
      - RW
      - 0
-     - Planned
+     - Built
      - Last line of a range operation
    * - 0x070
      - MAINT_STATUS
      - RO, W1C
      - 0
-     - Planned
+     - Built
      - Maintenance progress
    * - 0x080
      - SCRUB_CTRL
@@ -1370,7 +1371,7 @@ register reads zero until it is built.
      - WALK_RATE
      - RW
      - 0x0000_0008
-     - Planned
+     - Built
      - Cycles between way-walker operations in a bank
    * - 0x090
      - ERR_STATUS
@@ -1469,12 +1470,11 @@ Built registers
    * -
      - [2]
      - RO
-     - ``retire_busy``, a retirement is running (stays 0 until built)
+     - ``retire_busy``, a retirement is recorded or running
    * -
      - [3]
      - RO
-     - ``maint_busy``, a maintenance operation is running (stays 0 until
-       built)
+     - ``maint_busy``, a maintenance operation is recorded or running
    * - MASK_SHADOW[c]
      - [NUM_WAYS-1:0]
      - RW
@@ -1542,8 +1542,8 @@ still land in a way that only the old mask allowed. After it, no line is
 allocated outside ``MASK_ACTIVE``. A commit can finish within a few cycles, so
 software must not expect to see ``busy`` high.
 
-Planned registers
-~~~~~~~~~~~~~~~~~
+Retirement and maintenance registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -1553,14 +1553,6 @@ Planned registers
      - Bits
      - Access
      - Field
-   * - UNSUPPORTED
-     - [NUM_CORES-1:0]
-     - W1C
-     - Core ``c`` had an unsupported or malformed read
-   * -
-     - [16+NUM_CORES-1:16]
-     - W1C
-     - Core ``c`` had an unsupported or malformed write
    * - RETIRE, RECOMMISSION
      - [3:0]
      - WO
@@ -1572,15 +1564,15 @@ Planned registers
    * - RETIRE_STATUS
      - [0]
      - RO
-     - ``busy``, a retirement is walking the cache
+     - ``busy``, a retirement is recorded or walking the cache
    * -
      - [1]
      - W1C
-     - ``done``
+     - ``done``, the last retirement or recommission completed
    * -
      - [2]
      - W1C
-     - ``rejected``
+     - ``rejected``, the last retirement or recommission was refused
    * -
      - [3]
      - W1C
@@ -1621,6 +1613,86 @@ Planned registers
      - [0], [1], [2], [3]
      - RO, W1C
      - ``busy``, ``done``, ``rejected``, ``error`` as in RETIRE_STATUS
+   * - WALK_RATE
+     - [7:0]
+     - RW
+     - Cycles between way-walker visits in each bank, values below 8 act
+       as 8
+
+``MAINT_SETWAY`` keeps only the way, set and bank bits that the build has
+(4, 6 and 2 bits in the large build, 3, 7 and 1 in the small one), and the
+others read zero. ``RETIRE``, ``RECOMMISSION`` and ``MAINT_CMD`` act only when
+the strobe of byte 0 is set. Every command is checked when it is written. A
+rejected one sets ``rejected`` and its interrupt bit and changes nothing else,
+and an accepted one clears ``done``, ``rejected`` and ``error`` of its own
+status register.
+
+Retirement takes the way out of allocation for every core at once, without
+changing ``MASK_ACTIVE``. The way walker of every bank then visits every set
+of the way. A valid line there is back-invalidated with CleanInvalid, written
+to memory if it is L2-dirty or an L1 passes dirty data, and invalidated.
+``RETIRED`` and ``done`` are set when every bank has finished, which includes
+the B of every write the walk made. A retirement is rejected if a retirement
+or maintenance operation is recorded or running, the way number is at or
+above ``NUM_WAYS``, the way is already retired, or some core below
+``NUM_CORES`` would be left with no allowed way that is neither retired nor
+retiring. While a commit is busy, each core must keep such a way under both
+the old and the new masks, because the banks switch masks at different
+cycles.
+
+Recommissioning clears the retired bit at once, so cores whose mask includes
+the way allocate into it again. It sets ``done`` and interrupt bit 6 at once.
+It is rejected while a retirement is recorded or running and if the way is not
+retired. A maintenance operation may run meanwhile.
+
+A maintenance operation visits one entry (``MAINT_SETWAY`` names bank, set
+and way), every set and way of every bank (``MAINT_SETWAY[31]``), or the lines
+from ``MAINT_START`` to ``MAINT_END``. Clean snoops the L1 holders with
+CleanShared, writes an L2-dirty or L1-dirty line to memory and keeps it valid
+and clean. Invalidate snoops with MakeInvalid and drops the line without a
+write, so the line's value is then whatever memory held, as after a
+MakeInvalid request. Clean and invalidate snoops with CleanInvalid, writes a
+dirty line and drops it. An entry whose line is not valid, or lies outside
+the range, is left alone. ``done`` is set when every bank has finished, so
+after a clean every line it visited is up to date in memory. An operation is
+rejected if a retirement or maintenance operation is recorded or running, the
+operation code is 0, or, for a range, ``MAINT_END`` is below ``MAINT_START``.
+
+A range of at most as many lines as the cache holds (4,096 in the large
+build, 2,048 in the small one) is walked by address. Each bank visits the
+lines of the range that map to it, one visit per line, and a line that
+misses is left alone. A longer range is walked by set and way over the whole
+cache, and each valid line is compared with the range.
+
+Each visit is one pipeline operation in its bank, at most one every
+``WALK_RATE`` cycles. A visit that finds its entry held or reserved by a
+transaction (a miss whose fill will land in the way, an eviction, a snoop, a
+waiter's reservation) is repeated later, so a line that lands in a retiring
+way after the walk started is still removed. A visit that finds a tag
+double-bit error in its entry leaves the entry alone, because its address is
+unknown. Walks take at most ``INTERNAL_MSHRS`` MSHRs and half of the
+write-back entries of a bank. A retirement of the large build visits 64 sets
+per bank, so it takes at least 512 cycles at the reset rate.
+
+Planned registers
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 12 56
+
+   * - Register
+     - Bits
+     - Access
+     - Field
+   * - UNSUPPORTED
+     - [NUM_CORES-1:0]
+     - W1C
+     - Core ``c`` had an unsupported or malformed read
+   * -
+     - [16+NUM_CORES-1:16]
+     - W1C
+     - Core ``c`` had an unsupported or malformed write
    * - SCRUB_CTRL
      - [0]
      - RW
@@ -1629,11 +1701,6 @@ Planned registers
      - [23:0]
      - RW
      - Cycles between scrub reads in each bank, values below 16 act as 16
-   * - WALK_RATE
-     - [7:0]
-     - RW
-     - Cycles between way-walker operations in each bank, values below 8
-       act as 8
    * - ERR_STATUS
      - [0]
      - W1C
@@ -1706,24 +1773,6 @@ Planned registers
      - W1C
      - ``overflow``, a line was lost while its bank's list was full
 
-Retirement removes the way from allocation for every core at once, without
-changing ``MASK_ACTIVE``. The way walker then visits every set of every bank.
-It back-invalidates a valid line in the way with CleanInvalid, writes it to
-memory if it is dirty, and invalidates it. ``RETIRED`` and ``done`` are set
-when every bank has finished. A retirement is rejected if a retirement or
-maintenance operation is running, the way is already retired, or some core
-would be left with no allowed way. Recommissioning clears the retired bit at
-once, so cores whose mask includes the way allocate into it again. It is
-rejected while a retirement is running or if the way is not retired.
-
-A maintenance operation walks one entry, every entry, or the lines of an
-address range. Clean writes dirty lines to memory and keeps them, invalidate
-drops lines without writing them, and clean and invalidate does both. L1
-copies are snooped with CleanShared, MakeInvalid and CleanInvalid
-respectively. An operation is rejected if the walker is busy, the operation
-code is 0, or ``MAINT_END`` is below ``MAINT_START``. A range larger than the
-cache is walked by set and way with an address compare.
-
 Interrupts
 ~~~~~~~~~~
 
@@ -1731,9 +1780,9 @@ Each interrupt output is high while any of its ``IRQ_STATUS`` bits is set
 together with the matching ``IRQ_ENABLE`` bit: ``irq_corrected`` for bit 0,
 ``irq_uncorrectable`` for bits 1 and 3, ``irq_fatal`` for bit 2 and
 ``irq_maint`` for bits 4 to 9. A status bit is set by its event whatever the
-enable. Bits whose sources are planned (errors, unsupported requests,
-retirement and maintenance) stay zero until those sources are built, so in the
-current RTL only bits 4 and 5 can be set.
+enable. Bits whose sources are planned (errors and unsupported requests) stay
+zero until those sources are built, so in the current RTL only bits 4 to 9
+can be set.
 
 Performance limits
 ------------------
@@ -1759,10 +1808,10 @@ The test signals it measures are ``ace_rvalid`` with ``ace_rready`` held high.
    * - Commit stall
      - Commits while other cores run miss traffic
      - No request delayed by more than 16 cycles by a commit (a few cycles)
-   * - Way retirement, large build (planned)
+   * - Way retirement, large build
      - Use case 1 traffic on every core, one way retired
      - ``RETIRE_STATUS.done`` within 2,000 cycles of the APB write
-   * - Bandwidth during retirement, large build (planned)
+   * - Bandwidth during retirement, large build
      - Same traffic, beats per cycle compared with the same seed without
        retirement
      - At most 15% lower

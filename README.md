@@ -53,9 +53,12 @@ The build is selected by the file list: `rtl/fl2_large.f`, `rtl/fl2_small.f` or
   is corrected and the operation replays from a held corrected row. A tag double-bit error
   marks the set failed, and misses in it are answered SLVERR.
 - Run-time allocation masks per core with a validated commit.
+- Way retirement under traffic, recommissioning, and set/way or address-range
+  clean, invalidate and clean-and-invalidate, run by a way walker in every
+  bank through the pipeline at a programmable rate.
 - IHP SG13G2 SRAM macros behind two RAM wrappers (`fl2_sram_1p`, `fl2_sram_2p`).
-- APB register block with identification, status, masks, commit and interrupt registers,
-  and a C header in `sw/include/fl2_regs.h`.
+- APB register block with identification, status, masks, commit, retirement, maintenance
+  and interrupt registers, and a C header in `sw/include/fl2_regs.h`.
 
 The specification is `doc/interface.rst`, the design is explained in
 `doc/architecture.rst`, and the review of the plan is kept in `doc/design_review.rst`.
@@ -101,7 +104,10 @@ but do not fail it. The other known issues are:
 
 | issue | reason |
 |---|---|
-| way retirement, the way walker, set/way and address-range maintenance | not built yet |
+| AXI priority of request traffic over way-walker write-backs | not built, walker and request write-backs share the AW channel round-robin |
+| retirement time and bandwidth loss under use case 1 traffic | not measured, the top-level retirement tests are not written yet |
+| `error` bits of RETIRE_STATUS and MAINT_STATUS | never set, because the lost-line list that reports a lost dirty line is not built |
+| way walker on a line that transactions keep busy | a visit that finds its way held is repeated but never waits in line like a request, so a line that is held again at every repeat could delay the end of a walk without bound (found by reasoning, no test) |
 | scrubber, error log, lost-line list, correction write-back, refetch of a clean line after a data double-bit error (answered SLVERR today) | not built yet |
 | sticky unsupported-request status and its interrupt bit | not built yet, the ingress answers SLVERR but does not report it |
 | timing | `make synth` reports -4.71 ns worst setup slack at 80 MHz on the slow corner. Every failing path starts in the bank: the tag RAM output through the syndrome check, directory decision and victim choice into the write-back buffer, the data RAM enable and the P2 registers, and the MSHR pass offer into the P0 grant. The pipelining planned for them is listed in `syn/README.rst`. |
