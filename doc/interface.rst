@@ -1619,9 +1619,7 @@ Retirement and maintenance registers
      - Cycles between way-walker visits in each bank, values below 8 act
        as 8
 
-``MAINT_SETWAY`` keeps only the way, set and bank bits that the build has
-(4, 6 and 2 bits in the large build, 3, 7 and 1 in the small one), and the
-others read zero. ``RETIRE``, ``RECOMMISSION`` and ``MAINT_CMD`` act only when
+``RETIRE``, ``RECOMMISSION`` and ``MAINT_CMD`` act only when
 the strobe of byte 0 is set. Every command is checked when it is written. A
 rejected one sets ``rejected`` and its interrupt bit and changes nothing else,
 and an accepted one clears ``done``, ``rejected`` and ``error`` of its own
@@ -1656,7 +1654,10 @@ dirty line and drops it. An entry whose line is not valid, or lies outside
 the range, is left alone. ``done`` is set when every bank has finished, so
 after a clean every line it visited is up to date in memory. An operation is
 rejected if a retirement or maintenance operation is recorded or running, the
-operation code is 0, or, for a range, ``MAINT_END`` is below ``MAINT_START``.
+operation code is 0, for a range ``MAINT_END`` is below ``MAINT_START``, or
+for one entry its way, set or bank does not exist in the build (a way at or
+above ``NUM_WAYS``, a set at or above ``SETS_PER_BANK`` or a bank at or above
+``NUM_BANKS``).
 
 A range of at most as many lines as the cache holds (4,096 in the large
 build, 2,048 in the small one) is walked by address. Each bank visits the

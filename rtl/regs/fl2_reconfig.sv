@@ -21,9 +21,9 @@ module fl2_reconfig
     input logic [1:0] maint_op,
     input logic maint_range,
     input logic maint_all,
-    input way_idx_t maint_way,
-    input set_idx_t maint_set,
-    input bank_idx_t maint_bank,
+    input logic [3:0] maint_way,
+    input logic [6:0] maint_set,
+    input logic [1:0] maint_bank,
     input line_addr_t maint_first,
     input line_addr_t maint_last,
     input logic [7:0] walk_rate,
@@ -168,7 +168,13 @@ module fl2_reconfig
   assign range_span = maint_last - maint_first;
   assign range_ok = maint_last >= maint_first;
   assign range_large = 64'(range_span) >= 64'(CACHE_LINES);
-  assign maint_accept = maint_write && walk_idle && maint_op != 2'd0 && (!maint_range || range_ok);
+  // A single entry must exist in this build
+  logic entry_ok;
+
+  assign entry_ok = 32'(maint_way) < NUM_WAYS && 32'(maint_set) < SETS_PER_BANK
+      && 32'(maint_bank) < NUM_BANKS;
+  assign maint_accept = maint_write && walk_idle && maint_op != 2'd0
+      && (maint_range ? range_ok : maint_all || entry_ok);
   assign maint_reject = maint_write && !maint_accept;
 
   // Walk command, built once when the command is accepted
@@ -240,8 +246,8 @@ module fl2_reconfig
           MAINT_INVALIDATE: walk_cmd.kind <= WORK_INVALIDATE;
           default: walk_cmd.kind <= WORK_CLEAN_INVALIDATE;
         endcase
-        walk_cmd.way <= maint_way;
-        walk_cmd.set <= maint_set;
+        walk_cmd.way <= way_idx_t'(maint_way);
+        walk_cmd.set <= set_idx_t'(maint_set);
         walk_cmd.last_line <= '1;
         if (maint_range) begin
           walk_cmd.scope <= range_large ? WALK_ALL : WALK_RANGE;
@@ -251,7 +257,7 @@ module fl2_reconfig
           walk_cmd.scope <= WALK_ALL;
         end else begin
           walk_cmd.scope <= WALK_ENTRY;
-          walk_banks <= NUM_BANKS'(1) << maint_bank;
+          walk_banks <= NUM_BANKS'(1) << bank_idx_t'(maint_bank);
         end
       end
     end

@@ -75,6 +75,9 @@ module fl2_regs
   localparam int unsigned SETWAY_SET_LSB = 8;
   localparam int unsigned SETWAY_BANK_LSB = 16;
   localparam int unsigned SETWAY_ALL = 31;
+  localparam int unsigned SETWAY_WAY_W = 4;
+  localparam int unsigned SETWAY_SET_W = 7;
+  localparam int unsigned SETWAY_BANK_W = 2;
   localparam int unsigned RETIRE_WAY_LSB = 16;
   localparam logic [7:0] WALK_RATE_RESET = 8'd8;
 
@@ -127,9 +130,9 @@ module fl2_regs
   end
 
   // Retirement and maintenance settings
-  way_idx_t maint_way;
-  set_idx_t maint_set;
-  bank_idx_t maint_bank;
+  logic [SETWAY_WAY_W-1:0] maint_way;
+  logic [SETWAY_SET_W-1:0] maint_set;
+  logic [SETWAY_BANK_W-1:0] maint_bank;
   logic maint_all;
   line_addr_t maint_first;
   line_addr_t maint_last;
@@ -152,14 +155,12 @@ module fl2_regs
     end else if (write) begin
       unique case (word_addr)
         ADDR_MAINT_SETWAY: begin
-          maint_way <= (maint_way & ~byte_mask[SETWAY_WAY_LSB+:WAY_W])
-              | write_bits[SETWAY_WAY_LSB+:WAY_W];
-          maint_set <= (maint_set & ~byte_mask[SETWAY_SET_LSB+:SET_W])
-              | write_bits[SETWAY_SET_LSB+:SET_W];
-          if (NUM_BANKS > 1) begin
-            maint_bank <= (maint_bank & ~byte_mask[SETWAY_BANK_LSB+:BANK_W])
-                | write_bits[SETWAY_BANK_LSB+:BANK_W];
-          end
+          maint_way <= (maint_way & ~byte_mask[SETWAY_WAY_LSB+:SETWAY_WAY_W])
+              | write_bits[SETWAY_WAY_LSB+:SETWAY_WAY_W];
+          maint_set <= (maint_set & ~byte_mask[SETWAY_SET_LSB+:SETWAY_SET_W])
+              | write_bits[SETWAY_SET_LSB+:SETWAY_SET_W];
+          maint_bank <= (maint_bank & ~byte_mask[SETWAY_BANK_LSB+:SETWAY_BANK_W])
+              | write_bits[SETWAY_BANK_LSB+:SETWAY_BANK_W];
           if (byte_mask[SETWAY_ALL]) maint_all <= write_bits[SETWAY_ALL];
         end
         ADDR_MAINT_START: maint_first <= (maint_first & ~line_mask) | line_bits;
@@ -311,9 +312,9 @@ module fl2_regs
         read_data[RETIRE_WAY_LSB+:WAY_W] = retire_way;
       end
       ADDR_MAINT_SETWAY: begin
-        read_data[SETWAY_WAY_LSB+:WAY_W] = maint_way;
-        read_data[SETWAY_SET_LSB+:SET_W] = maint_set;
-        if (NUM_BANKS > 1) read_data[SETWAY_BANK_LSB+:BANK_W] = maint_bank;
+        read_data[SETWAY_WAY_LSB+:SETWAY_WAY_W] = maint_way;
+        read_data[SETWAY_SET_LSB+:SETWAY_SET_W] = maint_set;
+        read_data[SETWAY_BANK_LSB+:SETWAY_BANK_W] = maint_bank;
         read_data[SETWAY_ALL] = maint_all;
       end
       ADDR_MAINT_START: read_data = {maint_first, OFFSET_W'(0)};

@@ -22,6 +22,8 @@
 /* Allocation masks and commit */
 #define FL2_MASK_SHADOW(core)     (0x010u + 4u * (uint32_t)(core))
 #define FL2_MASK_ACTIVE(core)     (0x020u + 4u * (uint32_t)(core))
+#define FL2_MASK_SHADOW_WAY(way)  (1u << (way))
+#define FL2_MASK_ACTIVE_WAY(way)  (1u << (way))
 #define FL2_COMMIT                0x030u
 #define FL2_COMMIT_GO             (1u << 0)
 #define FL2_COMMIT_STATUS         0x034u
@@ -46,10 +48,12 @@
 
 /* Way retirement */
 #define FL2_RETIRE                0x050u
+#define FL2_RETIRE_WAY(way)       ((uint32_t)(way) & 0xFu)
 #define FL2_RECOMMISSION          0x054u
+#define FL2_RECOMMISSION_WAY(way) ((uint32_t)(way) & 0xFu)
 #define FL2_RETIRED               0x058u
+#define FL2_RETIRED_WAY(way)      (1u << (way))
 #define FL2_RETIRE_STATUS         0x05Cu
-#define FL2_WAY(way)              ((uint32_t)(way) & 0xFu)
 #define FL2_RETIRE_STATUS_BUSY    (1u << 0)
 #define FL2_RETIRE_STATUS_DONE    (1u << 1)
 #define FL2_RETIRE_STATUS_REJECTED (1u << 2)
@@ -58,17 +62,20 @@
 
 /* Maintenance */
 #define FL2_MAINT_CMD             0x060u
-#define FL2_MAINT_CMD_CLEAN       1u
-#define FL2_MAINT_CMD_INVALIDATE  2u
-#define FL2_MAINT_CMD_CLEAN_INVALIDATE 3u
+#define FL2_MAINT_CMD_OP(op)      ((uint32_t)(op) & 0x3u)
 #define FL2_MAINT_CMD_RANGE       (1u << 4)
+#define FL2_MAINT_OP_CLEAN        1u
+#define FL2_MAINT_OP_INVALIDATE   2u
+#define FL2_MAINT_OP_CLEAN_INVALIDATE 3u
 #define FL2_MAINT_SETWAY          0x064u
-#define FL2_MAINT_SETWAY_ENTRY(bank, set, way) \
-  ((((uint32_t)(bank) & 0x3u) << 16) | (((uint32_t)(set) & 0x7Fu) << 8) | ((uint32_t)(way) & 0xFu))
+#define FL2_MAINT_SETWAY_WAY(way) ((uint32_t)(way) & 0xFu)
+#define FL2_MAINT_SETWAY_SET(set) (((uint32_t)(set) & 0x7Fu) << 8)
+#define FL2_MAINT_SETWAY_BANK(bank) (((uint32_t)(bank) & 0x3u) << 16)
 #define FL2_MAINT_SETWAY_ALL      (1u << 31)
 #define FL2_MAINT_START           0x068u
 #define FL2_MAINT_END             0x06Cu
-#define FL2_MAINT_LINE_MASK       0xFFFFFFC0u
+#define FL2_MAINT_START_LINE      0xFFFFFFC0u
+#define FL2_MAINT_END_LINE        0xFFFFFFC0u
 #define FL2_MAINT_STATUS          0x070u
 #define FL2_MAINT_STATUS_BUSY     (1u << 0)
 #define FL2_MAINT_STATUS_DONE     (1u << 1)
@@ -79,6 +86,7 @@
 #define FL2_SCRUB_CTRL            0x080u
 #define FL2_SCRUB_INTERVAL        0x084u
 #define FL2_WALK_RATE             0x088u
+#define FL2_WALK_RATE_CYCLES(n)   ((uint32_t)(n) & 0xFFu)
 
 /* Error log and lost-line list (planned) */
 #define FL2_ERR_STATUS            0x090u

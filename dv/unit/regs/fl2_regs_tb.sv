@@ -244,12 +244,9 @@ module fl2_regs_tb;
     expected_walks = 0;
   endfunction
 
-  // Stored bits of MAINT_SETWAY in this build
+  // Stored bits of MAINT_SETWAY
   function automatic logic [31:0] setway_bits();
-    logic [31:0] bits;
-    bits = 32'((64'd1 << WAY_W) - 1) | (32'((64'd1 << SET_W) - 1) << 8) | (32'd1 << 31);
-    if (NUM_BANKS > 1) bits |= 32'((64'd1 << BANK_BITS) - 1) << 16;
-    return bits;
+    return 32'h8003_7F0F;
   endfunction
 
   function automatic void check_irq_outputs();
@@ -340,8 +337,9 @@ module fl2_regs_tb;
     apb_write(MAINT_CMD, command, strb);
     if (!strb[0]) return;
     range = command[4];
-    if (retire_busy || maint_busy || command[1:0] == 2'd0 || (range && range_end < range_start))
-        begin
+    if (retire_busy || maint_busy || command[1:0] == 2'd0 || (range && range_end < range_start)
+        || (!range && !setway[31] && (32'(setway[3:0]) >= NUM_WAYS
+        || 32'(setway[14:8]) >= SETS_PER_BANK || 32'(setway[17:16]) >= NUM_BANKS))) begin
       maint_flags[2] = 1'b1;
       irq_status[IRQ_MAINT_REJECTED] = 1'b1;
       maint_rejects++;
@@ -369,7 +367,7 @@ module fl2_regs_tb;
       expected_cmd.scope = WALK_ALL;
     end else begin
       expected_cmd.scope = WALK_ENTRY;
-      expected_banks = NUM_BANKS'(1) << ((NUM_BANKS > 1) ? setway[17:16] : 0);
+      expected_banks = NUM_BANKS'(1) << setway[17:16];
     end
     expected_walks++;
   endtask
