@@ -746,8 +746,9 @@ The measured column gives the figure and the make target that produced it.
      - 256 lines in the large build. A fully dirty way needs 1,024 W beats,
        so it fits only while the traffic uses under about 45% of W. One set
        per 8 cycles per bank, with up to 4 internal MSHRs per bank.
-     - Not measured at the top level yet. The bank unit test
-       ``retire_walk`` reports its walk time (``make -C dv/unit/bank test``)
+     - Not measured at the top level yet. One bank of the large build
+       walked a way in 528 to 539 cycles in the bank unit tests
+       ``retire_fill`` and ``retire_walk`` (``make -C dv/unit/bank test``)
    * - Bandwidth loss in retirement
      - 15%
      - The walker takes at most 2 pipeline slots in 8 and half the

@@ -92,6 +92,7 @@ SG13G2 PDK under `$PDK_ROOT`.
 | unloaded read hit, AR handshake to first beat | 6 cycles | 5 cycles | `make perf-latency` |
 | hit bandwidth, large build, four cores | at least 85% of 4 beats per cycle | 100% (4.0 beats per cycle) | `make perf-bandwidth` |
 | commit stall, bank unit test (`commit_victim`) | at most 16 cycles | 2 cycles | `make -C dv/unit/bank test` |
+| retirement walk of one way in one bank under random traffic, bank unit test (`retire_walk`), large build | none for one bank (2,000 cycles for the whole block under use case 1 traffic) | 535 to 539 cycles | `make -C dv/unit/bank test` |
 | streaming misses, large build | none stated | 25 lines per 100 cycles, memory R channel busy 100% | `make perf-stream` |
 | worst setup slack, large build, slow corner, 12.5 ns | at least 0 ns | -4.71 ns (not met) | `make synth` |
 | cells, flops, SRAM macros, area (large build) | none stated | 612,838 cells, 95,929 flops, 120 macros, 24.0 mm2 | `make synth` |
