@@ -1,12 +1,15 @@
 Faridabad-L2 design review
-===================
+==========================
+
 The architecture was reviewed before any RTL was written, by reviewers who
 had only the requirements and the plan and who reported only faults they
 could show with a concrete case. Rows A1 to A15 come from that review. A
 second review of the amended plan, worked on paper with nothing run, gave
 rows B1 to B6. Rows C1 and C2 come from a later read of the landed block
 against ACE and the interface specification, and C3 from a bank unit random
-test run while C1 was fixed. Every fix below is part of the current
+test run while C1 was fixed. Rows D1 and D2 come from working cases through
+the design of the way walker and the reconfiguration engine on paper before
+their RTL. Every fix below is part of the current
 architecture, and two of them (B2 and B5) replace parts of earlier fixes (A3
 and A15). Some of the fixes belong to features that are not built yet, and
 the last column says which.
@@ -112,8 +115,8 @@ already handled, not built yet or still open.
        in its set. A retirement that would leave a core without a way is
        rejected.
      - Fill errors: bank unit ``fill_error``, top-level
-       ``test_fill_error_ways``. Retirement: not built,
-       ``test_retire_rejected`` fails and is a known issue.
+       ``test_fill_error_ways``. Retirement: register unit test
+       (``make -C dv/unit/regs test``), top-level ``test_retire_rejected``.
    * - A8
      - The scrubber read X with a single-bit error, and its correction write
        overwrote a full-line WriteBack that landed in between. A 4-byte
@@ -137,10 +140,10 @@ already handled, not built yet or still open.
      - Data corruption
      - Commits, retirements, maintenance and the scrubber wait until every
        bank has initialised its tags, and show busy meanwhile.
-     - Commits: ``test_first_cycle_access``. A commit, a retirement and
-       three maintenance commands over tag rows filled with valid dirty
-       entries: ``test_first_cycle_commands``, which fails while retirement
-       and maintenance are not built. Scrubber: not built.
+     - Commits: ``test_first_cycle_access``. Retirement and maintenance
+       written in the first cycle: register unit test, and
+       ``test_first_cycle_commands`` over tag rows filled with valid dirty
+       entries. Scrubber: not built.
    * - A10
      - Retiring a fully dirty way of the large build writes 1,024 beats on
        the one W channel, which a 512-cycle estimate ignored, and four
@@ -149,8 +152,9 @@ already handled, not built yet or still open.
      - Eight write-back entries per bank, at most half for internal work.
        The walker is paced by free entries and yields AXI to requests. The
        measurement states its workload and W load.
-     - Not built, ``test_retire_traffic`` (``make perf-retire``) fails and
-       is a known issue
+     - Walker pacing and the pool limits are built and checked by
+       ``fl2_way_walker_sva``. Yielding AXI to requests is not built.
+       ``test_retire_traffic`` (``make perf-retire``).
    * - A11
      - Re-pointing every MSHR whose reserved way became forbidden ran at
        internal priority and could need a second eviction, stalling requests
@@ -222,8 +226,8 @@ already handled, not built yet or still open.
      - The replay runs from the corrected row held in a register with the
        set still blocked. Tag entries of retired ways are ignored in lookup
        and in error checks.
-     - Fixed, ``test_stuck_tag_bit``. Ignoring retired ways is not built
-       yet, because retirement is not.
+     - Fixed, ``test_stuck_tag_bit``. Retired ways are ignored since
+       retirement was built, with no test of a stuck bit in a retired way.
    * - B4
      - An owner in UniqueClean answers a snoop IsShared high without data
        when it keeps a shared copy. The MSHR waited for a merging write that
@@ -253,6 +257,25 @@ already handled, not built yet or still open.
        and Evict, chosen by AWSNOOP at acceptance. These may be dispatched
        past blocked WriteNoSnoops.
      - Fixed, ``test_nosnoop_fill_writeback``
+   * - D1
+     - A set/way clean handled like an eviction without a fill. The owner's
+       WriteBack crossing the CleanShared snoop merged into the write-back
+       entry only, the clean then cleared L2-dirty, and the L2 kept the old
+       data marked clean while memory had the new data.
+     - Data corruption
+     - A walker visit is handled like a CleanShared, MakeInvalid or
+       CleanInvalid hit with no requester, under an MSHR marked as work,
+       so merges follow the rules of a clean.
+     - Fixed, bank unit ``maint_clean`` and ``retire_walk`` (random
+       traffic with crossing write-backs)
+   * - D2
+     - A retirement accepted during a commit was checked against the active
+       masks only. The commit's new masks gave a core only the retiring way,
+       so once the commit finished that core had no way left.
+     - Deadlock
+     - While a commit is busy a retirement must leave every core a way
+       under both the old and the new masks.
+     - Fixed, register unit test
    * - V1
      - The case files replay the counterexamples of the protocol models, but
        the case format could not set allocation masks, so the cases that
