@@ -18,7 +18,9 @@ module fl2_ingress
     fl2_ace_if.ingress ace,
     fl2_req_if.ingress req,
     fl2_port_rsp_if.ingress rsp,
-    fl2_hold_if.ingress hold
+    fl2_hold_if.ingress hold,
+    output logic unsupported_read,
+    output logic unsupported_write
 );
 
   // Read slots
@@ -37,6 +39,7 @@ module fl2_ingress
   logic [READ_SLOTS-1:0] rd_hold;
   logic [READ_SLOTS-1:0] rd_load;
   logic [READ_SLOTS-1:0] rd_sent;
+  logic rd_unsupported;
 
   fl2_ingress_read u_read (
       .clk           (clk),
@@ -79,7 +82,8 @@ module fl2_ingress
       .slot_addr     (rd_addr),
       .slot_hold     (rd_hold),
       .load          (rd_load),
-      .sent          (rd_sent)
+      .sent          (rd_sent),
+      .unsupported   (rd_unsupported)
   );
 
   // Write buffers
@@ -99,6 +103,7 @@ module fl2_ingress
   logic [WRITE_BUFS-1:0] wr_hold;
   logic [WRITE_BUFS-1:0] wr_load;
   logic [WRITE_BUFS-1:0] wr_sent;
+  logic wr_unsupported;
 
   fl2_ingress_write u_write (
       .clk          (clk),
@@ -146,7 +151,8 @@ module fl2_ingress
       .load         (wr_load),
       .sent         (wr_sent),
       .pending_valid(hold.pending_valid),
-      .pending_line (hold.pending_line)
+      .pending_line (hold.pending_line),
+      .unsupported  (wr_unsupported)
   );
 
   // Requests to the banks
@@ -184,6 +190,17 @@ module fl2_ingress
       .wr_sent          (wr_sent),
       .req              (req)
   );
+
+  // Unsupported-request reports, registered on their way to the register block
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      unsupported_read  <= 1'b0;
+      unsupported_write <= 1'b0;
+    end else begin
+      unsupported_read  <= rd_unsupported;
+      unsupported_write <= wr_unsupported;
+    end
+  end
 
   // Holds, reads first
   assign hold.hold_valid = {wr_hold, rd_hold};

@@ -60,7 +60,10 @@ module fl2_ingress_read
     output logic [READ_SLOTS-1:0][ADDR_W-1:0] slot_addr,
     output logic [READ_SLOTS-1:0] slot_hold,
     input logic [READ_SLOTS-1:0] load,
-    input logic [READ_SLOTS-1:0] sent
+    input logic [READ_SLOTS-1:0] sent,
+
+    // Request answered here with SLVERR
+    output logic unsupported
 );
 
   typedef enum logic [3:0] {
@@ -201,6 +204,7 @@ module fl2_ingress_read
   assign alloc_slot = free_index;
   assign alloc_line = ar_line;
   assign alloc_dispatch = ar_legal && !(snoop_valid && snoop_line == ar_line);
+  assign unsupported = alloc_fire && !ar_legal;
 
   // Slot view
   always_comb begin

@@ -69,7 +69,10 @@ module fl2_ingress_write
 
     // Write-backs not yet applied, the last entry being the AW channel
     output logic [WRITE_BUFS:0] pending_valid,
-    output line_addr_t [WRITE_BUFS:0] pending_line
+    output line_addr_t [WRITE_BUFS:0] pending_line,
+
+    // Request answered here with SLVERR
+    output logic unsupported
 );
 
   typedef enum logic [3:0] {
@@ -195,6 +198,7 @@ module fl2_ingress_write
   assign awready = init_done && (aw_reserved_class ? free_count != '0 : free_count > 1);
   assign alloc_fire = awvalid && awready;
   assign alloc_valid = alloc_fire;
+  assign unsupported = alloc_fire && !aw_legal;
   assign alloc_buf = slot_idx_t'(free_index);
   assign alloc_line = aw_line;
 

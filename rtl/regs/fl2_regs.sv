@@ -10,6 +10,8 @@ module fl2_regs
     input logic rst_n,
     fl2_apb_if.slave apb,
     fl2_cfg_bus_if.regs cfg,
+    input logic [NUM_CORES-1:0] unsupported_read,
+    input logic [NUM_CORES-1:0] unsupported_write,
     output logic irq_corrected,
     output logic irq_uncorrectable,
     output logic irq_fatal,
@@ -241,12 +243,29 @@ module fl2_regs
       .cfg(cfg)
   );
 
-  // Scrubbing and the error log are not built yet
-  assign cfg.scrub_enable = 1'b0;
-  assign cfg.scrub_interval = 24'h00_1000;
-  assign cfg.lost_clear = '0;
-  assign cfg.lost_clear_entry = '0;
-  assign cfg.lost_clear_all = 1'b0;
+  // Errors, lost lines, scrubber and unsupported requests
+  reg_data_t err_read_data;
+  logic err_corrected;
+  logic err_uncorrectable;
+  logic err_fatal;
+  logic err_unsupported;
+
+  fl2_regs_err u_err (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init_done(init_done),
+      .write(write),
+      .word_addr(word_addr),
+      .write_bits(write_bits),
+      .unsupported_read(unsupported_read),
+      .unsupported_write(unsupported_write),
+      .cfg(cfg),
+      .read_data(err_read_data),
+      .irq_corrected_set(err_corrected),
+      .irq_uncorrectable_set(err_uncorrectable),
+      .irq_fatal_set(err_fatal),
+      .irq_unsupported_set(err_unsupported)
+  );
 
   // Interrupts
   logic [IRQ_W-1:0] irq_status;
@@ -256,6 +275,10 @@ module fl2_regs
 
   always_comb begin
     irq_set = '0;
+    irq_set[IRQ_CORRECTED] = err_corrected;
+    irq_set[IRQ_UNCORRECTABLE] = err_uncorrectable;
+    irq_set[IRQ_FATAL] = err_fatal;
+    irq_set[IRQ_UNSUPPORTED] = err_unsupported;
     irq_set[IRQ_COMMIT_DONE] = commit_finish;
     irq_set[IRQ_COMMIT_REJECTED] = commit_reject;
     irq_set[IRQ_RETIRE_DONE] = retire_finish;
@@ -322,6 +345,7 @@ module fl2_regs
       ADDR_MAINT_STATUS: read_data = APB_DATA_W'(maint_status);
       ADDR_WALK_RATE: read_data = APB_DATA_W'(walk_rate);
       default: begin
+        read_data = err_read_data;
         for (int unsigned core = 0; core < NUM_CORES; core++) begin
           if (mask_slot(word_addr, ADDR_MASK_SHADOW, core)) begin
             read_data = APB_DATA_W'(mask_shadow[core]);

@@ -140,6 +140,8 @@ module fl2_top
 
   logic init_done;
   logic [NUM_CORES-1:0][NUM_BANKS-1:0] req_ready_by_bank;
+  logic [NUM_CORES-1:0] unsupported_read;
+  logic [NUM_CORES-1:0] unsupported_write;
 
   assign init_done = &cfg_bus.init_done;
 
@@ -257,7 +259,9 @@ module fl2_top
         .ace(ace[core]),
         .req(port_req[core]),
         .rsp(port_rsp[core]),
-        .hold(hold[core])
+        .hold(hold[core]),
+        .unsupported_read(unsupported_read[core]),
+        .unsupported_write(unsupported_write[core])
     );
 
     fl2_snoop_port #(
@@ -374,6 +378,8 @@ module fl2_top
       .rst_n(rst_n),
       .apb(apb),
       .cfg(cfg_bus),
+      .unsupported_read(unsupported_read),
+      .unsupported_write(unsupported_write),
       .irq_corrected(irq_corrected),
       .irq_uncorrectable(irq_uncorrectable),
       .irq_fatal(irq_fatal),

@@ -44,7 +44,13 @@
 #define FL2_IRQ_RETIRE_REJECTED   (1u << 7)
 #define FL2_IRQ_MAINT_DONE        (1u << 8)
 #define FL2_IRQ_MAINT_REJECTED    (1u << 9)
+
+/* Unsupported requests, one bit per core and direction */
 #define FL2_UNSUPPORTED           0x048u
+#define FL2_UNSUPPORTED_READ(core)  (1u << (core))
+#define FL2_UNSUPPORTED_WRITE(core) (1u << (16u + (core)))
+#define FL2_UNSUPPORTED_READS     0xFu
+#define FL2_UNSUPPORTED_WRITES    (0xFu << 16)
 
 /* Way retirement */
 #define FL2_RETIRE                0x050u
@@ -82,21 +88,54 @@
 #define FL2_MAINT_STATUS_REJECTED (1u << 2)
 #define FL2_MAINT_STATUS_ERROR    (1u << 3)
 
-/* Scrubber and way walker (planned) */
+/* Scrubber */
 #define FL2_SCRUB_CTRL            0x080u
+#define FL2_SCRUB_CTRL_ENABLE     (1u << 0)
 #define FL2_SCRUB_INTERVAL        0x084u
+#define FL2_SCRUB_INTERVAL_CYCLES 0xFFFFFFu
+
+/* Way walker (planned) */
 #define FL2_WALK_RATE             0x088u
 #define FL2_WALK_RATE_CYCLES(n)   ((uint32_t)(n) & 0xFFu)
 
-/* Error log and lost-line list (planned) */
+/* Error log */
 #define FL2_ERR_STATUS            0x090u
+#define FL2_ERR_STATUS_VALID      (1u << 0)
+#define FL2_ERR_STATUS_OVERFLOW   (1u << 1)
 #define FL2_ERR_INFO              0x094u
+#define FL2_ERR_INFO_CLASS(v)     ((v) & 0x7u)
+#define FL2_ERR_INFO_ARRAY(v)     (((v) >> 4) & 0x3u)
+#define FL2_ERR_INFO_BANK(v)      (((v) >> 8) & 0x3u)
+#define FL2_ERR_INFO_WAY(v)       (((v) >> 16) & 0xFu)
+#define FL2_ERR_INFO_SET(v)       (((v) >> 24) & 0x7Fu)
 #define FL2_ERR_ADDR              0x098u
+#define FL2_ERR_ADDR_LINE         0xFFFFFFC0u
 #define FL2_ERR_CORRECTED         0x09Cu
 #define FL2_ERR_UNCORRECTABLE     0x0A0u
+
+/* ERR_INFO class and array codes */
+#define FL2_ERR_CLASS_CORRECTED     0u
+#define FL2_ERR_CLASS_DOUBLE_CLEAN  1u
+#define FL2_ERR_CLASS_DOUBLE_DIRTY  2u
+#define FL2_ERR_CLASS_TAG_DOUBLE    3u
+#define FL2_ERR_CLASS_MEM_READ      4u
+#define FL2_ERR_CLASS_MEM_WRITE     5u
+#define FL2_ERR_ARRAY_TAG           0u
+#define FL2_ERR_ARRAY_DATA          1u
+#define FL2_ERR_ARRAY_MEMORY        2u
+
+/* Lost-line lists */
 #define FL2_LOST_SELECT           0x0B0u
+#define FL2_LOST_SELECT_ENTRY(e)  ((uint32_t)(e) & 0x3u)
+#define FL2_LOST_SELECT_BANK(b)   (((uint32_t)(b) & 0x3u) << 8)
 #define FL2_LOST_ENTRY            0x0B4u
+#define FL2_LOST_ENTRY_VALID      (1u << 0)
+#define FL2_LOST_ENTRY_LINE       0xFFFFFFC0u
 #define FL2_LOST_CLEAR            0x0B8u
+#define FL2_LOST_CLEAR_ONE        (1u << 0)
+#define FL2_LOST_CLEAR_ALL        (1u << 1)
 #define FL2_LOST_STATUS           0x0BCu
+#define FL2_LOST_STATUS_BANKS     0xFu
+#define FL2_LOST_STATUS_OVERFLOW  (1u << 8)
 
 #endif

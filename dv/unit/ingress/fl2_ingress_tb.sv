@@ -26,6 +26,8 @@ module fl2_ingress_tb;
   fl2_port_rsp_if rsp ();
   fl2_snp_if #(.PEERS(NUM_BANKS)) snp ();
   fl2_hold_if hold ();
+  logic unsupported_read;
+  logic unsupported_write;
 
   fl2_ingress #(
       .PORT_ID(PORT)
@@ -36,8 +38,24 @@ module fl2_ingress_tb;
       .ace(ace),
       .req(req),
       .rsp(rsp),
-      .hold(hold)
+      .hold(hold),
+      .unsupported_read(unsupported_read),
+      .unsupported_write(unsupported_write)
   );
+
+  // Unsupported-request reports to the register block
+  int unsigned unsupported_reads_seen;
+  int unsigned unsupported_writes_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      unsupported_reads_seen <= 0;
+      unsupported_writes_seen <= 0;
+    end else begin
+      if (unsupported_read) unsupported_reads_seen <= unsupported_reads_seen + 1;
+      if (unsupported_write) unsupported_writes_seen <= unsupported_writes_seen + 1;
+    end
+  end
 
   fl2_snoop_port #(
       .PORT_ID(PORT)
@@ -852,7 +870,11 @@ module fl2_ingress_tb;
   task automatic test_local_errors();
     logic [ADDR_W-1:0] a;
     int unsigned errors_before;
+    int unsigned reads_before;
+    int unsigned writes_before;
     errors_before = local_errors_seen;
+    reads_before = unsupported_reads_seen;
+    writes_before = unsupported_writes_seen;
     a = ERROR_BASE;
     issue_read(new_read(a + 'h000, 4'b0000, 2'b00, 8'd3, 3'd4, BURST_FIXED, 2'b00, 4'h0));
     issue_read(new_read(a + 'h070, 4'b0000, 2'b00, 8'd3, 3'd4, BURST_INCR, 2'b00, 4'h0));
@@ -873,6 +895,9 @@ module fl2_ingress_tb;
     wait_quiet("local errors");
     if (local_errors_seen - errors_before != 16)
       fail($sformatf("%0d local errors answered, expected 16", local_errors_seen - errors_before));
+    if (unsupported_reads_seen - reads_before != 10 || unsupported_writes_seen - writes_before != 6)
+      fail($sformatf("%0d reads and %0d writes reported unsupported, expected 10 and 6",
+                     unsupported_reads_seen - reads_before, unsupported_writes_seen - writes_before));
   endtask
 
   // A same-ID read waits behind a slow one; a snoop to its line discards the data

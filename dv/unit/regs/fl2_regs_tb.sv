@@ -1,4 +1,5 @@
-// Register block test: register map, strobes, commit, retirement, maintenance and interrupts
+// Register block test: register map, strobes, commit, retirement, maintenance, error log
+// and interrupts
 /* verilator lint_off BLKSEQ */
 module fl2_regs_tb;
   import fl2_pkg::*;
@@ -45,6 +46,8 @@ module fl2_regs_tb;
   logic irq_uncorrectable;
   logic irq_fatal;
   logic irq_maint;
+  logic [NUM_CORES-1:0] unsupported_read;
+  logic [NUM_CORES-1:0] unsupported_write;
 
   fl2_apb_if apb ();
   fl2_cfg_bus_if cfg ();
@@ -54,6 +57,8 @@ module fl2_regs_tb;
       .rst_n(rst_n),
       .apb(apb),
       .cfg(cfg),
+      .unsupported_read(unsupported_read),
+      .unsupported_write(unsupported_write),
       .irq_corrected(irq_corrected),
       .irq_uncorrectable(irq_uncorrectable),
       .irq_fatal(irq_fatal),
@@ -74,11 +79,7 @@ module fl2_regs_tb;
     end
   endfunction
 
-  // Scrubber and error status of the banks stay idle in these tests
-  assign cfg.err_valid = '0;
-  assign cfg.err_report = '0;
-  assign cfg.lost = '0;
-  assign cfg.lost_overflow = '0;
+  // Error sources of the banks are driven by the error test only
 
   // Bank models: initialisation after reset, commit_done under test control
   int unsigned init_delay[NUM_BANKS];
@@ -467,6 +468,246 @@ module fl2_regs_tb;
     walk_pulses = 0;
   endtask
 
+
+  // Error log, lost lines, scrubber and unsupported requests
+  localparam logic [11:0] ADDR_UNSUPPORTED = 12'h048;
+  localparam logic [11:0] ADDR_SCRUB_CTRL = 12'h080;
+  localparam logic [11:0] ADDR_SCRUB_INTERVAL = 12'h084;
+  localparam logic [11:0] ADDR_ERR_STATUS = 12'h090;
+  localparam logic [11:0] ADDR_ERR_INFO = 12'h094;
+  localparam logic [11:0] ADDR_ERR_ADDR = 12'h098;
+  localparam logic [11:0] ADDR_ERR_CORRECTED = 12'h09C;
+  localparam logic [11:0] ADDR_ERR_UNCORRECTABLE = 12'h0A0;
+  localparam logic [11:0] ADDR_LOST_SELECT = 12'h0B0;
+  localparam logic [11:0] ADDR_LOST_ENTRY = 12'h0B4;
+  localparam logic [11:0] ADDR_LOST_CLEAR = 12'h0B8;
+  localparam logic [11:0] ADDR_LOST_STATUS = 12'h0BC;
+
+  bit log_valid;
+  bit log_overflow;
+  logic [31:0] log_info;
+  logic [31:0] log_addr;
+  logic [31:0] count_corrected;
+  logic [31:0] count_uncorrectable;
+  logic [31:0] unsupported_seen;
+  int unsigned lost_clears;
+  int unsigned lost_clear_alls;
+  int unsigned lost_clear_bank;
+  int unsigned lost_clear_entry_seen;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+        if (cfg.lost_clear[bank]) begin
+          lost_clears++;
+          lost_clear_bank = bank;
+          lost_clear_entry_seen = int'(cfg.lost_clear_entry);
+        end
+      end
+      if (cfg.lost_clear_all) lost_clear_alls++;
+    end
+  end
+
+  // One cycle of reports, as the specification defines the log
+  task automatic drive_reports(logic [NUM_BANKS-1:0] valid);
+    err_report_t report;
+    bit armed;
+    int unsigned reports;
+    armed = !log_valid;
+    reports = 0;
+    for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+      report.err_class = err_class_e'($urandom_range(0, 5));
+      report.array = err_array_e'($urandom_range(0, 2));
+      report.set = set_idx_t'($urandom);
+      report.way = way_idx_t'($urandom);
+      report.line = line_addr_t'($urandom);
+      cfg.err_report[bank] = report;
+      cfg.err_valid[bank] = valid[bank];
+      if (!valid[bank]) continue;
+      reports++;
+      if (armed && reports == 1) begin
+        log_valid = 1'b1;
+        log_info = '0;
+        log_info[2:0] = report.err_class;
+        log_info[5:4] = report.array;
+        log_info[8+:BANK_W] = BANK_W'(bank);
+        log_info[16+:WAY_W] = report.way;
+        log_info[24+:SET_W] = report.set;
+        log_addr = {report.line, 6'd0};
+      end else begin
+        log_overflow = 1'b1;
+      end
+      if (report.err_class == ERR_CORRECTED) begin
+        count_corrected++;
+        irq_status[0] = 1'b1;
+      end else begin
+        count_uncorrectable++;
+      end
+      if (report.err_class inside {ERR_DOUBLE_DIRTY, ERR_MEM_READ, ERR_MEM_WRITE}) begin
+        irq_status[1] = 1'b1;
+      end
+      if (report.err_class == ERR_TAG_DOUBLE) irq_status[2] = 1'b1;
+    end
+    @(negedge clk);
+    cfg.err_valid = '0;
+  endtask
+
+  task automatic check_error_registers();
+    check_read(ADDR_ERR_STATUS, {30'd0, log_overflow, log_valid}, "ERR_STATUS");
+    check_read(ADDR_ERR_INFO, log_info, "ERR_INFO");
+    check_read(ADDR_ERR_ADDR, log_addr, "ERR_ADDR");
+    check_read(ADDR_ERR_CORRECTED, count_corrected, "ERR_CORRECTED");
+    check_read(ADDR_ERR_UNCORRECTABLE, count_uncorrectable, "ERR_UNCORRECTABLE");
+    check_read(ADDR_UNSUPPORTED, unsupported_seen, "UNSUPPORTED");
+    check_read(IRQ_STATUS, irq_status, "IRQ_STATUS");
+    check_irq_outputs();
+  endtask
+
+  task automatic test_errors();
+    logic [31:0] data;
+    logic [31:0] lost_line;
+    logic [31:0] interval;
+    int unsigned clears_before;
+
+    // Start from a clean log, whatever the random traffic wrote
+    apb_write(ADDR_ERR_STATUS, 32'h3);
+    apb_write(ADDR_ERR_CORRECTED, 32'h0, 4'h1);
+    apb_write(ADDR_ERR_UNCORRECTABLE, 32'h0, 4'h8);
+    apb_write(ADDR_UNSUPPORTED, '1);
+    apb_write(ADDR_LOST_STATUS, 32'h100);
+    apb_write(IRQ_STATUS, 32'hf);
+    irq_status[3:0] = '0;
+    log_valid = 1'b0;
+    log_overflow = 1'b0;
+    log_info = '0;
+    log_addr = '0;
+    count_corrected = '0;
+    count_uncorrectable = '0;
+    unsupported_seen = '0;
+    check_read(ADDR_ERR_STATUS, '0, "ERR_STATUS cleared");
+    check_read(ADDR_ERR_CORRECTED, '0, "ERR_CORRECTED cleared");
+
+    // Bursts of reports, several banks in one cycle among them
+    for (int unsigned burst = 0; burst < 20; burst++) begin
+      for (int unsigned cycle = 0; cycle < 6; cycle++) begin
+        drive_reports(($urandom_range(0, 2) == 0) ? '0 : NUM_BANKS'($urandom));
+      end
+      check_error_registers();
+      data = $urandom;
+      apb_write(ADDR_ERR_STATUS, data);
+      if (data[0]) log_valid = 1'b0;
+      if (data[1]) log_overflow = 1'b0;
+      if ($urandom_range(0, 3) == 0) begin
+        apb_write(ADDR_ERR_CORRECTED, $urandom, 4'($urandom));
+        count_corrected = '0;
+      end
+      if ($urandom_range(0, 3) == 0) begin
+        apb_write(ADDR_ERR_UNCORRECTABLE, $urandom, 4'($urandom));
+        count_uncorrectable = '0;
+      end
+      if ($urandom_range(0, 1) == 0) begin
+        data = $urandom;
+        apb_write(IRQ_STATUS, data);
+        irq_status &= ~data;
+      end
+      irq_enable = $urandom & 32'h3ff;
+      apb_write(IRQ_ENABLE, irq_enable);
+    end
+    check_error_registers();
+
+    // A report in the cycle of the clearing write is captured
+    drive_reports('1);
+    fork
+      apb_write(ADDR_ERR_STATUS, 32'h1);
+      begin
+        @(negedge clk);
+        log_valid = 1'b0;
+        drive_reports(NUM_BANKS'(1));
+      end
+    join
+    check_error_registers();
+
+    // Unsupported requests, sticky until written with 1
+    for (int unsigned step = 0; step < 10; step++) begin
+      unsupported_read = NUM_CORES'($urandom);
+      unsupported_write = NUM_CORES'($urandom);
+      unsupported_seen[NUM_CORES-1:0] |= unsupported_read;
+      unsupported_seen[16+:NUM_CORES] |= unsupported_write;
+      if ((unsupported_read | unsupported_write) != '0) irq_status[3] = 1'b1;
+      @(negedge clk);
+      unsupported_read = '0;
+      unsupported_write = '0;
+      if (step % 3 == 2) begin
+        check_error_registers();
+        data = $urandom;
+        apb_write(ADDR_UNSUPPORTED, data);
+        unsupported_seen &= ~data;
+      end
+    end
+    check_error_registers();
+
+    // Lost-line lists are read through ADDR_LOST_SELECT and cleared per entry or all at once
+    for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int unsigned entry = 0; entry < LOST_ENTRIES; entry++) begin
+        cfg.lost[bank][entry].valid = 1'($urandom);
+        cfg.lost[bank][entry].line = line_addr_t'($urandom);
+      end
+    end
+    for (int unsigned bank = 0; bank < 4; bank++) begin
+      for (int unsigned entry = 0; entry < LOST_ENTRIES; entry++) begin
+        apb_write(ADDR_LOST_SELECT, 32'(bank << 8 | entry));
+        check_read(ADDR_LOST_SELECT, 32'(bank << 8 | entry), "LOST_SELECT");
+        lost_line = '0;
+        if (bank < NUM_BANKS && cfg.lost[bank][entry].valid) begin
+          lost_line = {cfg.lost[bank][entry].line, 6'd1};
+        end else if (bank < NUM_BANKS) begin
+          lost_line = {cfg.lost[bank][entry].line, 6'd0};
+        end
+        check_read(ADDR_LOST_ENTRY, lost_line, "LOST_ENTRY");
+        clears_before = lost_clears;
+        apb_write(ADDR_LOST_CLEAR, 32'h1);
+        expect_equal("lost clears", lost_clears - clears_before, (bank < NUM_BANKS) ? 1 : 0);
+        if (bank < NUM_BANKS) begin
+          expect_equal("lost clear bank", lost_clear_bank, bank);
+          expect_equal("lost clear entry", lost_clear_entry_seen, entry);
+        end
+      end
+    end
+    data = '0;
+    for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int unsigned entry = 0; entry < LOST_ENTRIES; entry++) begin
+        data[bank] |= cfg.lost[bank][entry].valid;
+      end
+    end
+    check_read(ADDR_LOST_STATUS, data, "LOST_STATUS");
+    clears_before = lost_clear_alls;
+    apb_write(ADDR_LOST_CLEAR, 32'h2);
+    apb_write(ADDR_LOST_CLEAR, 32'h2, 4'h2);
+    expect_equal("clear all", lost_clear_alls - clears_before, 1);
+    cfg.lost_overflow[NUM_BANKS-1] = 1'b1;
+    @(negedge clk);
+    cfg.lost_overflow = '0;
+    irq_status[2] = 1'b1;
+    check_read(ADDR_LOST_STATUS, data | 32'h100, "LOST_STATUS overflow");
+    check_error_registers();
+    apb_write(ADDR_LOST_STATUS, 32'h1ff);
+    check_read(ADDR_LOST_STATUS, data, "LOST_STATUS overflow cleared");
+    cfg.lost = '0;
+
+    // Scrubber controls, with short intervals raised to 16 on their way to the banks
+    for (int unsigned step = 0; step < 6; step++) begin
+      interval = (step % 2 == 0) ? 32'($urandom_range(0, 20)) : $urandom;
+      apb_write(ADDR_SCRUB_INTERVAL, interval);
+      apb_write(ADDR_SCRUB_CTRL, 32'(step % 2));
+      check_read(ADDR_SCRUB_INTERVAL, interval & 32'hff_ffff, "SCRUB_INTERVAL");
+      check_read(ADDR_SCRUB_CTRL, 32'(step % 2), "SCRUB_CTRL");
+      expect_equal("scrub_enable", 32'(cfg.scrub_enable), 32'(step % 2));
+      expect_equal("scrub_interval", 32'(cfg.scrub_interval),
+                   ((interval & 32'hff_ffff) < 16) ? 32'd16 : interval & 32'hff_ffff);
+    end
+    apb_write(ADDR_SCRUB_CTRL, 32'h0);
+  endtask
+
   initial begin : run
     logic [31:0] data;
     logic [3:0] strb;
@@ -488,6 +729,12 @@ module fl2_regs_tb;
     apb.pwdata = '0;
     apb.pstrb = '0;
     apb.pprot = '0;
+    cfg.err_valid = '0;
+    cfg.err_report = '0;
+    cfg.lost = '0;
+    cfg.lost_overflow = '0;
+    unsupported_read = '0;
+    unsupported_write = '0;
 
     for (int unsigned round = 0; round < 3; round++) begin
       // A write held on the bus through reset must not land
@@ -601,6 +848,8 @@ module fl2_regs_tb;
       end
       if (busy) finish_commit();
       if (retire_busy || maint_busy) finish_walk();
+      check_all_registers();
+      test_errors();
       check_all_registers();
     end
 
