@@ -129,12 +129,22 @@ module fl2_bank
   logic walk_grant;
   logic scrub_grant;
 
-  // The scrubber and the error log are not built yet
-  assign scrub_req = '0;
-  assign cfg.err_valid = 1'b0;
-  assign cfg.err_report = '0;
-  assign cfg.lost = '0;
-  assign cfg.lost_overflow = 1'b0;
+  // Scrubber, which also carries the correction passes
+  logic correct_valid;
+  line_addr_t correct_line;
+
+  fl2_scrubber #(
+      .BANK_ID(BANK_ID)
+  ) u_scrubber (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enable(cfg.scrub_enable),
+      .interval(cfg.scrub_interval),
+      .correct_valid(correct_valid),
+      .correct_line(correct_line),
+      .req(scrub_req),
+      .grant(scrub_grant)
+  );
 
   assign work_req = walk_req.valid ? walk_req : scrub_req;
   assign walk_grant = grant_work && walk_req.valid;
@@ -249,6 +259,12 @@ module fl2_bank
   line_data_t d_data;
   line_strb_t d_strb;
   bank_errors_t errors;
+  logic pipe_data_en;
+  logic pipe_data_we;
+  logic [ROW_W-1:0] pipe_data_row;
+  word_mask_t pipe_data_word_mask;
+  line_data_t pipe_data_wdata;
+  logic p1_lost;
 
   fl2_bank_resolve #(
       .BANK_ID(BANK_ID)
@@ -263,6 +279,7 @@ module fl2_bank
       .p1_strb(p1_strb),
       .p1_cam(p1_cam),
       .p1_info(p1_info),
+      .p1_lost(p1_lost),
       .tag_rd_raw(arr.tag_rd_raw),
       .tag_rd_fixed(arr.tag_rd_fixed),
       .tag_rd_single(arr.tag_rd_single),
@@ -284,11 +301,11 @@ module fl2_bank
       .tag_wr_en(arr.tag_wr_en),
       .tag_wr_set(arr.tag_wr_set),
       .tag_wr_row(arr.tag_wr_row),
-      .data_en(arr.data_en),
-      .data_we(arr.data_we),
-      .data_row(arr.data_row),
-      .data_word_mask(arr.data_word_mask),
-      .data_wdata(arr.data_wdata),
+      .data_en(pipe_data_en),
+      .data_we(pipe_data_we),
+      .data_row(pipe_data_row),
+      .data_word_mask(pipe_data_word_mask),
+      .data_wdata(pipe_data_wdata),
       .mshr_free_idx(mshr_free_idx),
       .mshr_free_count(mshr_free),
       .mshr_busy_idx(mshr_busy_idx),
@@ -333,6 +350,7 @@ module fl2_bank
   logic wb_line_write;
   wb_idx_t wb_line_entry;
   line_data_t wb_line_data;
+  logic wb_line_failed;
   logic stage_write;
   line_data_t stage_write_data;
   logic stage_write_error;
@@ -376,6 +394,7 @@ module fl2_bank
       .wb_write(wb_line_write),
       .wb_write_entry(wb_line_entry),
       .wb_write_data(wb_line_data),
+      .wb_write_failed(wb_line_failed),
       .stage_write(stage_write),
       .stage_write_data(stage_write_data),
       .stage_write_error(stage_write_error),
@@ -402,6 +421,9 @@ module fl2_bank
   mshr_idx_t b_notify_mshr;
   logic [WB_ENTRIES-1:0] seal;
   logic [WB_ENTRIES-1:0] seal_dirty;
+  logic wb_failed_hit;
+  logic lost_insert;
+  line_addr_t lost_insert_line;
 
   fl2_mshr u_mshr (
       .clk(clk),
@@ -492,9 +514,12 @@ module fl2_bank
       .query_line(wb_query_line),
       .query_hit(wb_query_hit),
       .query_idx(wb_query_idx),
+      .failed_query_line(query_line),
+      .failed_query_hit(wb_failed_hit),
       .line_write(wb_line_write),
       .line_write_entry(wb_line_entry),
       .line_write_data(wb_line_data),
+      .line_write_failed(wb_line_failed),
       .beat_write(wb_beat),
       .merge_read(wb_read),
       .merge_entry(wb_read_entry),
@@ -506,6 +531,8 @@ module fl2_bank
       .b_notify(b_notify),
       .b_notify_mshr(b_notify_mshr),
       .write_error_event(errors.write_error),
+      .lost_valid(lost_insert),
+      .lost_line(lost_insert_line),
       .aw_valid(mem.aw_valid),
       .aw_ready(mem.aw_ready),
       .aw_id(mem.aw_id),
@@ -571,7 +598,6 @@ module fl2_bank
 
   // Way walker
   logic walk_busy;
-  logic lost_insert;
 
   fl2_way_walker #(
       .BANK_ID(BANK_ID)
@@ -592,23 +618,222 @@ module fl2_bank
       .busy(walk_busy)
   );
 
-  // The lost-line list is not built yet, so no walk loses a line
-  assign lost_insert   = 1'b0;
   assign cfg.walk_busy = walk_busy;
   assign cfg.walk_lost = walk_busy && lost_insert;
 
-  // Error events, registered for the error log
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The error log and interrupts are not built yet, so nothing reads these flags
-  bank_errors_t error_events;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Lost-line list, fed by failed write-backs and write errors
+  logic lost_hit;
+
+  fl2_lost_list u_lost_list (
+      .clk(clk),
+      .rst_n(rst_n),
+      .insert(lost_insert),
+      .insert_line(lost_insert_line),
+      .overflow(cfg.lost_overflow),
+      .query_line(query_line),
+      .query_hit(lost_hit),
+      .clear(cfg.lost_clear),
+      .clear_entry(cfg.lost_clear_entry),
+      .clear_all(cfg.lost_clear_all),
+      .entries(cfg.lost)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      error_events <= '0;
+      p1_lost <= 1'b0;
     end else begin
-      error_events <= errors;
+      p1_lost <= lost_hit || wb_failed_hit;
     end
   end
+
+  // Tag errors seen in P1 and reported from P2, lowest way first
+  way_mask_t p1_tag_single;
+  way_mask_t p1_tag_double;
+  way_idx_t p1_single_way;
+  way_idx_t p1_double_way;
+  set_idx_t p2_error_set;
+  way_idx_t p2_single_way;
+  way_idx_t p2_double_way;
+  tag_t p2_single_tag;
+
+  assign p1_tag_single = arr.tag_rd_single & ~(retired & ~retiring);
+  assign p1_tag_double = arr.tag_rd_double & ~(retired & ~retiring);
+
+  always_comb begin
+    p1_single_way = '0;
+    p1_double_way = '0;
+    for (int w = int'(NUM_WAYS) - 1; w >= 0; w--) begin
+      if (p1_tag_single[w]) p1_single_way = way_idx_t'(w);
+      if (p1_tag_double[w]) p1_double_way = way_idx_t'(w);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    p2_error_set  <= line_set(p1_op.line);
+    p2_single_way <= p1_single_way;
+    p2_double_way <= p1_double_way;
+    p2_single_tag <= arr.tag_rd_fixed[p1_single_way].tag;
+  end
+
+  // Data reads carried to P3, where their decode is known
+  typedef struct packed {
+    logic read;
+    set_idx_t set;
+    way_idx_t way;
+    tag_entry_t entry;
+  } data_read_t;
+
+  data_read_t p1_data_read;
+  data_read_t p2_data_read;
+  data_read_t p3_data_read;
+
+  always_comb begin
+    p1_data_read.read = pipe_data_en && !pipe_data_we;
+    p1_data_read.set = pipe_data_row[ROW_W-1:WAY_W];
+    p1_data_read.way = pipe_data_row[WAY_W-1:0];
+    p1_data_read.entry = arr.tag_rd_raw[p1_data_read.way];
+    p1_data_read.entry.valid &= !(retired[p1_data_read.way] && !retiring[p1_data_read.way]);
+  end
+
+  // Corrected copies written back by a correction pass
+  logic correct_pass;
+
+  assign correct_pass = p1_valid && p1_op.pass == PASS_WORK && p1_op.work == WORK_SCRUB
+      && p1_op.by_line;
+
+  fl2_bank_correct #(
+      .BANK_ID(BANK_ID)
+  ) u_correct (
+      .clk(clk),
+      .rst_n(rst_n),
+      .read(p1_data_read.read),
+      .read_row(pipe_data_row),
+      .read_tag(p1_data_read.entry.tag),
+      .read_checked(p1_data_read.entry.valid),
+      .rdata(arr.data_rdata),
+      .rd_single(arr.data_rd_single),
+      .rd_double(arr.data_rd_double),
+      .correct_pass(correct_pass),
+      .pipe_en(pipe_data_en),
+      .pipe_we(pipe_data_we),
+      .pipe_row(pipe_data_row),
+      .pipe_word_mask(pipe_data_word_mask),
+      .pipe_wdata(pipe_data_wdata),
+      .data_en(arr.data_en),
+      .data_we(arr.data_we),
+      .data_row(arr.data_row),
+      .data_word_mask(arr.data_word_mask),
+      .data_wdata(arr.data_wdata),
+      .correct_valid(correct_valid),
+      .correct_line(correct_line)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p2_data_read <= '0;
+      p3_data_read <= '0;
+    end else begin
+      p2_data_read <= p1_data_read;
+      p3_data_read <= p2_data_read;
+    end
+  end
+
+  // Memory read errors, one report per burst with the line its MSHR asked for
+  line_addr_t fill_line[NUM_MSHRS];
+  logic [NUM_MSHRS-1:0] fill_failed;
+  logic r_last_take;
+  logic fill_report;
+
+  assign r_last_take = mem.r_valid && mem.r_ready && mem.r_last;
+  assign fill_report = r_last_take && (errors.fill_error || fill_failed[mem.r_id]);
+
+  always_ff @(posedge clk) begin
+    if (mem.ar_valid && mem.ar_ready) begin
+      fill_line[mem.ar_id] <= mem.ar_line;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fill_failed <= '0;
+    end else if (r_last_take) begin
+      fill_failed[mem.r_id] <= 1'b0;
+    end else if (errors.fill_error) begin
+      fill_failed[mem.r_id] <= 1'b1;
+    end
+  end
+
+  // Error reports to the log
+  localparam int unsigned ERR_SOURCES = 5;
+  localparam int unsigned SOURCE_TAG_DOUBLE = 0;
+  localparam int unsigned SOURCE_TAG_SINGLE = 1;
+  localparam int unsigned SOURCE_DATA = 2;
+  localparam int unsigned SOURCE_FILL = 3;
+  localparam int unsigned SOURCE_WRITE = 4;
+
+  logic [ERR_SOURCES-1:0] err_found;
+  err_report_t [ERR_SOURCES-1:0] err_found_report;
+  logic data_error;
+
+  assign data_error = (errors.data_single || errors.data_double) && p3_data_read.read
+      && p3_data_read.entry.valid;
+
+  always_comb begin
+    err_found = '0;
+    err_found[SOURCE_TAG_DOUBLE] = errors.tag_double;
+    err_found[SOURCE_TAG_SINGLE] = errors.tag_single;
+    err_found[SOURCE_DATA] = data_error;
+    err_found[SOURCE_FILL] = fill_report;
+    err_found[SOURCE_WRITE] = errors.write_error;
+
+    // A tag double-bit error loses the address, so none is given
+    err_found_report[SOURCE_TAG_DOUBLE] = '{
+        err_class: ERR_TAG_DOUBLE,
+        array: ERR_ARRAY_TAG,
+        set: p2_error_set,
+        way: p2_double_way,
+        line: '0
+    };
+    err_found_report[SOURCE_TAG_SINGLE] = '{
+        err_class: ERR_CORRECTED,
+        array: ERR_ARRAY_TAG,
+        set: p2_error_set,
+        way: p2_single_way,
+        line: make_line(p2_single_tag, p2_error_set, BANK_ID)
+    };
+    err_found_report[SOURCE_DATA] = '{
+        err_class: !errors.data_double ? ERR_CORRECTED
+            : p3_data_read.entry.dirty ? ERR_DOUBLE_DIRTY : ERR_DOUBLE_CLEAN,
+        array: ERR_ARRAY_DATA,
+        set: p3_data_read.set,
+        way: p3_data_read.way,
+        line: make_line(p3_data_read.entry.tag, p3_data_read.set, BANK_ID)
+    };
+    err_found_report[SOURCE_FILL] = '{
+        err_class: ERR_MEM_READ,
+        array: ERR_ARRAY_MEMORY,
+        set: line_set(fill_line[mem.r_id]),
+        way: '0,
+        line: fill_line[mem.r_id]
+    };
+    err_found_report[SOURCE_WRITE] = '{
+        err_class: ERR_MEM_WRITE,
+        array: ERR_ARRAY_MEMORY,
+        set: line_set(lost_insert_line),
+        way: '0,
+        line: lost_insert_line
+    };
+  end
+
+  fl2_err_queue #(
+      .SOURCES(ERR_SOURCES)
+  ) u_err_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(err_found),
+      .in_report(err_found_report),
+      .out_valid(cfg.err_valid),
+      .out_report(cfg.err_report)
+  );
 
 endmodule

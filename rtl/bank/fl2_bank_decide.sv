@@ -20,6 +20,7 @@ module fl2_bank_decide
     input line_strb_t p1_strb,
     input cam_t p1_cam,
     input mshr_info_t p1_info,
+    input logic p1_lost,
 
     // Tag row read in P0
     input tag_row_t  tag_rd_raw,
@@ -308,6 +309,7 @@ module fl2_bank_decide
   logic n_walk_revisit;
 
   logic is_read_op;
+  logic lost_read;
   logic wb_family;
   logic line_busy;
   logic line_reserved;
@@ -315,6 +317,7 @@ module fl2_bank_decide
   logic passes;
 
   assign is_read_op = p1_op.op inside {OP_READ_SHARED, OP_READ_UNIQUE, OP_READ_NOSNOOP};
+  assign lost_read = p1_lost && (is_read_op || p1_op.op == OP_CLEAN_UNIQUE);
   assign wb_family  = op_is_wb_family(p1_op.op);
 
   // A new MSHR is left for this operation after the one P2 may take now
@@ -474,6 +477,14 @@ module fl2_bank_decide
             n_rsp_error = 1'b1;
             n_mcmd.cmd  = MCMD_RELEASE;
             n_mcmd.idx  = p1_cam.line_idx;
+          end else if (lost_read) begin
+            // The line's last copy was lost, so memory would return stale data
+            n_rsp_valid = 1'b1;
+            n_rsp_error = 1'b1;
+            if (own_reservation) begin
+              n_mcmd.cmd = MCMD_RELEASE;
+              n_mcmd.idx = p1_cam.line_idx;
+            end
           end else begin
             // Line free, or its reservation passed
             if (own_reservation) begin
@@ -601,8 +612,9 @@ module fl2_bank_decide
           if (p1_info.drain) begin
             n_tag_we   = row_double != '0;
             n_entry_we = 1'b0;
-          end else if (p1_info.miss && p1_info.fill_error) begin
-            // Failed fill: drop the reservation, the victim is already gone
+          end else if (p1_info.miss && (p1_info.fill_error || lost_read)) begin
+            // Failed fill, or one that read memory after a write of the line failed:
+            // drop the reservation, the victim is already gone
             n_entry = '0;
             n_rsp_error = 1'b1;
             n_mcmd.error = 1'b1;
@@ -696,10 +708,12 @@ module fl2_bank_decide
             n_tag_we = 1'b1;
             n_entry_we = 1'b1;
             n_entry = hit_entry;
+          end else if (p1_op.work == WORK_SCRUB && !p1_op.by_line) begin
+            // A scrub read only reads its way, and the bank makes any correction write
+            n_read = 1'b1;
           end
         end
 
-        // Scrubber work is not built yet
         default: begin
         end
 
@@ -849,7 +863,8 @@ module fl2_bank_decide
 
   // Data RAM read of the hit or victim way, and the write-back entry read for a merge
   // into an eviction
-  assign n_read_way = (p1_op.pass == PASS_PORT && !hit) ? victim_way : line_way;
+  assign n_read_way = (p1_op.pass == PASS_WORK && !walk_op) ? p1_op.way
+      : (p1_op.pass == PASS_PORT && !hit) ? victim_way : line_way;
   assign data_read = n_read;
   assign data_read_row = {set, n_read_way};
   assign wb_read = n_wb_read;

@@ -47,6 +47,7 @@ module fl2_bank_deliver
     output logic wb_write,
     output wb_idx_t wb_write_entry,
     output line_data_t wb_write_data,
+    output logic wb_write_failed,
     output logic stage_write,
     output line_data_t stage_write_data,
     output logic stage_write_error,
@@ -160,6 +161,7 @@ module fl2_bank_deliver
   assign wb_write = p3_to_wb;
   assign wb_write_entry = p3_wb_entry;
   assign wb_write_data = result;
+  assign wb_write_failed = read_failed && !p3_base_wb && !p3_base_line;
   assign stage_write = p3_to_stage;
   assign stage_write_data = result;
   assign stage_write_error = read_failed;

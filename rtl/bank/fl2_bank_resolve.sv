@@ -19,6 +19,7 @@ module fl2_bank_resolve
     input line_strb_t p1_strb,
     input cam_t p1_cam,
     input mshr_info_t p1_info,
+    input logic p1_lost,
 
     // Tag row read in P0
     input tag_row_t  tag_rd_raw,
@@ -137,6 +138,7 @@ module fl2_bank_resolve
       .p1_strb(p1_strb),
       .p1_cam(p1_cam),
       .p1_info(p1_info),
+      .p1_lost(p1_lost),
       .tag_rd_raw(tag_rd_raw),
       .tag_rd_fixed(tag_rd_fixed),
       .tag_rd_single(tag_rd_single),

@@ -5,7 +5,10 @@
 // line has answered. A sealed dirty entry sends its AW unless another entry of the
 // same line is still waiting for its B, and W beats follow the AW order. A sealed clean
 // entry is dropped without a write. Fills of a line with a pending entry are held by
-// the MSHRs until the entry's B, which this module reports through wb_freed.
+// the MSHRs until the entry's B, which this module reports through wb_freed. A dirty
+// entry whose L2 copy had a double-bit error and got no snoop data in its place is
+// dropped too, and its line is reported lost, as is the line of a write answered with
+// an error.
 module fl2_victim
   import fl2_pkg::*;
   import fl2_bank_pkg::*;
@@ -23,10 +26,15 @@ module fl2_victim
     output logic query_hit,
     output wb_idx_t query_idx,
 
+    // Lookup of a line whose only copy failed, for requests entering P1
+    input line_addr_t failed_query_line,
+    output logic failed_query_hit,
+
     // Data
     input logic line_write,
     input wb_idx_t line_write_entry,
     input line_data_t line_write_data,
+    input logic line_write_failed,
     input wb_beat_write_t beat_write,
     input logic merge_read,
     input wb_idx_t merge_entry,
@@ -42,6 +50,8 @@ module fl2_victim
     output logic b_notify,
     output mshr_idx_t b_notify_mshr,
     output logic write_error_event,
+    output logic lost_valid,
+    output line_addr_t lost_line,
 
     // AXI write channels
     output logic aw_valid,
@@ -64,6 +74,7 @@ module fl2_victim
   logic [WB_ENTRIES-1:0] sealed;
   logic [WB_ENTRIES-1:0] aw_sent;
   logic [WB_ENTRIES-1:0] notify;
+  logic [WB_ENTRIES-1:0] failed;
   line_addr_t line[WB_ENTRIES];
   mshr_idx_t owner[WB_ENTRIES];
 
@@ -82,15 +93,30 @@ module fl2_victim
   // Entries retiring this cycle
   logic [WB_ENTRIES-1:0] drop_clean;
   logic [WB_ENTRIES-1:0] b_done;
+  logic [WB_ENTRIES-1:0] drop_failed;
+  logic [WB_ENTRIES-1:0] lost_ready;
+  logic lost_drop;
+  wb_idx_t lost_pick;
+  logic b_error;
 
   always_comb begin
     for (int unsigned e = 0; e < WB_ENTRIES; e++) begin
       drop_clean[e] = valid[e] && sealed[e] && copied[e] && !dirty[e];
+      lost_ready[e] = valid[e] && sealed[e] && copied[e] && dirty[e] && failed[e]
+          && !aw_sent[e];
       b_done[e] = b_valid && b_id == wb_idx_t'(e);
+    end
+    lost_pick = '0;
+    for (int e = int'(WB_ENTRIES) - 1; e >= 0; e--) begin
+      if (lost_ready[e]) lost_pick = wb_idx_t'(e);
     end
   end
 
-  assign freed = drop_clean | b_done;
+  // A failed entry is dropped in a cycle without a B, so one lost line is reported at a time
+  assign b_error = b_valid && (b_resp inside {RESP_SLVERR, RESP_DECERR});
+  assign lost_drop = lost_ready != '0 && !b_valid;
+  assign drop_failed = lost_drop ? WB_ENTRIES'(1) << lost_pick : '0;
+  assign freed = drop_clean | b_done | drop_failed;
 
   // A fill of a line is held while an entry of that line lives past this cycle
   always_comb begin
@@ -104,6 +130,14 @@ module fl2_victim
     end
   end
 
+  // Until it is dropped, a failed dirty entry answers for the lost-line list
+  always_comb begin
+    failed_query_hit = 1'b0;
+    for (int unsigned e = 0; e < WB_ENTRIES; e++) begin
+      failed_query_hit |= valid[e] && dirty[e] && failed[e] && line[e] == failed_query_line;
+    end
+  end
+
   // AW choice: at most one write per line in flight
   logic [WB_ENTRIES-1:0] aw_want;
   logic aw_any;
@@ -113,7 +147,7 @@ module fl2_victim
 
   always_comb begin
     for (int unsigned e = 0; e < WB_ENTRIES; e++) begin
-      aw_want[e] = valid[e] && sealed[e] && copied[e] && dirty[e] && !aw_sent[e];
+      aw_want[e] = valid[e] && sealed[e] && copied[e] && dirty[e] && !failed[e] && !aw_sent[e];
       for (int unsigned f = 0; f < WB_ENTRIES; f++) begin
         if (f != e && valid[f] && aw_sent[f] && line[f] == line[e]) begin
           aw_want[e] = 1'b0;
@@ -255,6 +289,7 @@ module fl2_victim
       copied <= '0;
       aw_sent <= '0;
       notify <= '0;
+      failed <= '0;
       aw_valid <= 1'b0;
       aw_pointer <= '0;
       wq_head <= '0;
@@ -277,6 +312,14 @@ module fl2_victim
       if (line_write) begin
         copied[line_write_entry] <= 1'b1;
       end
+
+      // Snoop data always brings a whole line and replaces a failed copy
+      if (line_write && line_write_failed) begin
+        failed[line_write_entry] <= 1'b1;
+      end
+      if (beat_write.valid) begin
+        failed[beat_write.entry] <= 1'b0;
+      end
       if (alloc.valid) begin
         valid[free_idx]   <= 1'b1;
         dirty[free_idx]   <= alloc.dirty;
@@ -284,6 +327,7 @@ module fl2_victim
         copied[free_idx]  <= 1'b0;
         aw_sent[free_idx] <= 1'b0;
         notify[free_idx]  <= alloc.notify;
+        failed[free_idx]  <= 1'b0;
       end
 
       if (aw_load) begin
@@ -318,8 +362,12 @@ module fl2_victim
     end
   end
 
-  assign b_notify = b_valid && notify[b_id];
-  assign b_notify_mshr = owner[b_id];
-  assign write_error_event = b_valid && (b_resp inside {RESP_SLVERR, RESP_DECERR});
+  // A dropped entry completes its owner as a B would
+  assign b_notify = (b_valid && notify[b_id]) || (lost_drop && notify[lost_pick]);
+  assign b_notify_mshr = lost_drop ? owner[lost_pick] : owner[b_id];
+  assign write_error_event = b_error;
+
+  assign lost_valid = b_error || lost_drop;
+  assign lost_line = b_error ? line[b_id] : line[lost_pick];
 
 endmodule

@@ -26,15 +26,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/fl2_ace_if.sv" -match "*cdlast*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/fl2_apb_if.sv" -match "*pprot*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/fl2_apb_if.sv" -match "*paddr*"
 
-// The scrubber and the error log are not built yet, so the status they return and the
-// controls they take have no reader
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/fl2_cfg_if.sv" -match "*'scrub_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/fl2_cfg_if.sv" -match "*'lost_clear*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/fl2_cfg_bus_if.sv" -match "*'err_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/fl2_cfg_bus_if.sv" -match "*'lost'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/fl2_cfg_bus_if.sv" -match "*'lost_overflow'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bank/fl2_bank.sv" -match "*'scrub_grant'*"
-
 // The P1 decision waits on the first MSHR of the set without checking that there is
 // one, and only the bound checker reads set_any (bit 4 large, bit 3 small) to prove it
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bank/fl2_bank_decide.sv" -match "*'p1_cam'[4]*"

@@ -1,0 +1,35 @@
+# Error path unit test: lost-line list, error report queue and scrubber, every build
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+
+ROOT := $(abspath ../../..)
+BUILD := $(ROOT)/build/unit/errors
+BUILDS := large small formal
+SEED ?= 1
+
+define_large :=
+define_small := +define+FL2_CFG_SMALL
+define_formal := +define+FL2_CFG_FORMAL
+
+SOURCES := $(ROOT)/rtl/fl2_pkg.sv $(ROOT)/rtl/bank/fl2_bank_pkg.sv \
+  $(addprefix $(ROOT)/rtl/bank/,fl2_lost_list.sv fl2_err_queue.sv fl2_scrubber.sv) \
+  $(addprefix $(ROOT)/rtl/bank/,fl2_lost_list_sva.sv fl2_err_queue_sva.sv fl2_scrubber_sva.sv) \
+  $(abspath fl2_errors_tb.sv)
+
+.PHONY: test clean
+
+test: $(addprefix run-,$(BUILDS))
+
+$(addprefix run-,$(BUILDS)): run-%: build-%
+	$(BUILD)/$*/fl2_errors_tb +verilator+seed+$(SEED) +verilator+rand+reset+2
+
+$(addprefix build-,$(BUILDS)): build-%:
+	@mkdir -p $(BUILD)/$*
+	verilator --binary --timing --assert -Wall -Wno-fatal \
+	  --x-initial unique --x-assign unique $(define_$*) \
+	  $(ROOT)/rtl/lint/verilator.vlt $(SOURCES) \
+	  --top-module fl2_errors_tb -Mdir $(BUILD)/$* -o fl2_errors_tb -j 2
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,57 @@
+// Assertions on the scrubber request, bound into fl2_scrubber
+module fl2_scrubber_sva
+  import fl2_pkg::*;
+  import fl2_bank_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic enable,
+    input logic [23:0] interval,
+    input work_req_t req,
+    input logic grant
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  assert property (grant |-> req.valid)
+  else $error("scrub grant without a request");
+
+  assert property (req.valid |-> req.kind == WORK_SCRUB && !req.may_alloc_wb)
+  else $error("scrub request of the wrong kind");
+
+  // A correction pass waits for its grant unchanged
+  assert property (req.valid && req.by_line && !grant |=> req.valid && req.by_line && $stable(req.line))
+  else $error("correction pass withdrawn or changed before its grant");
+
+  assert property (req.valid && !req.by_line && !grant && enable
+                   |=> req.valid && (req.by_line || $stable(req.line) && $stable(req.way)))
+  else $error("scrub read withdrawn or changed before its grant");
+
+  // Scrub reads are at least the interval apart
+  logic [24:0] since_read;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      since_read <= '1;
+    end else if (grant && !req.by_line) begin
+      since_read <= '0;
+    end else if (since_read != '1) begin
+      since_read <= since_read + 1'b1;
+    end
+  end
+
+  assert property (grant && !req.by_line && $stable(interval) |-> 32'(since_read) + 1 >= 32'(interval))
+  else $error("scrub reads closer than the interval");
+
+endmodule
+
+bind fl2_scrubber fl2_scrubber_sva u_scrubber_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .enable(enable),
+    .interval(interval),
+    .req(req),
+    .grant(grant)
+);
