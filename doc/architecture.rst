@@ -79,15 +79,22 @@ Units
      - array_ctrl, secded_enc, secded_dec, secded_pkg
      - one per bank
      - Tag and data RAMs, SECDED encode and decode, tag initialisation
+   * - Error handling
+     - bank_errors, err_queue, bank_correct, scrubber, lost_list
+     - one each per bank
+     - Error reports and their queue, corrected-data write-back, scrubber,
+       lost-line list
    * - RAM wrappers
      - sram_1p, sram_2p
      - per array
      - Map arrays onto IHP SG13G2 macros or flops
    * - Registers
-     - regs, reconfig
+     - regs, reconfig, regs_err, err_log
      - one
-     - APB4 slave, register file, interrupts, and in ``fl2_reconfig`` the
-       checks and sequencing of commits, retirements and maintenance
+     - APB4 slave, register file, interrupts, in ``fl2_reconfig`` the
+       checks and sequencing of commits, retirements and maintenance, and in
+       ``fl2_regs_err`` the error log and the error, lost-line and scrubber
+       registers
    * - Top level
      - top
      - one
@@ -99,11 +106,6 @@ level ``fl2_top`` has flat ports. Inside a bank the modules are connected by
 packed structs of ``fl2_bank_pkg`` instead. Every unit is written for the
 large, small and formal builds. The formal build has one bank and two cores,
 so nothing may assume more than one bank or more than two cores.
-
-Several parts of the plan are not built yet and have no module: the
-scrubber, the error log and the lost-line list. Where they will sit is
-described below, each marked planned. Until they exist the error events that
-each bank registers are read by nothing.
 
 Arrays and macros
 -----------------
@@ -163,8 +165,9 @@ class is decided from AWSNOOP at acceptance.
 
 Requests that are unsupported or malformed never reach a bank. The port
 answers them itself with SLVERR and the right beat count, in their place in
-the per-ID order. The sticky status register and its interrupt are planned,
-so today nothing records them.
+the per-ID order. Each one also sends a registered pulse per direction to the
+register block, which keeps the sticky ``UNSUPPORTED`` bits and raises
+interrupt bit 3.
 
 ``fl2_ingress_dispatch`` treats the read slots and write entries as one list.
 An entry may be sent when no other entry of its line is at a bank (sent,
@@ -203,7 +206,7 @@ snoop completions, second passes of partial writes) go first, and the ports
 are served round-robin behind them. A port request is granted only if an MSHR
 and a write-back entry are free for it, counting the requests already in P1
 and P2, and a partial write also needs the staging register. Work from the
-way walker (and later the scrubber) is granted after the internal passes and
+way walker and then the scrubber is granted after the internal passes and
 ahead of the ports. Every operation then flows through four stages.
 
 .. list-table::
@@ -467,23 +470,52 @@ XOR trees. Tag checks run at P1 beside the compare, and data decode runs at
 P3 after the registered RAM output. A merge never re-encodes a word whose
 decode failed.
 
-The codes, correction on read, the tag single-bit replay and the failed-set
-rule are built. A read that finds a double-bit data error is answered
-SLVERR, and so is a partial write whose merge read finds one, whether the
-line is clean or dirty. Each bank registers its error events, but nothing
-reads them yet.
+Each bank sends its error reports to ``fl2_err_log`` in the register block.
+``fl2_bank_errors`` builds a report from what the pipeline already carries: the tag
+row checked at P1 (set, lowest failing way, corrected tag), the data row read
+at P1 and its tag entry, carried to P3 where the decode is known, the line of
+each fill, kept per MSHR from its AR, and the line of each write-back entry.
+Up to five sources can report in one cycle, so ``fl2_err_queue`` keeps the
+oldest report of each source with a count of the ones behind it and sends one
+per cycle. A burst from one source is therefore counted in full but only its
+first report keeps its own location. The log takes one report per bank per
+cycle, keeps the first in full and counts them all, so nothing is lost when
+several banks report together.
 
-Still planned are the refetch of a clean line with a double-bit data error,
-the write-back of data corrected from a single-bit error, the lost-line list
-for dirty lines, the scrubber, the error log and the error interrupts. Until
-the lost-line list is built, a dirty line whose L2 copy has a double-bit
-error is not caught when it is evicted or cleaned, and the data goes to
-memory as it was read. The scrubber will walk every valid
-set and way of its bank at a programmable interval through a normal pipeline
-slot, and its correction write will be a second pass under an MSHR so that a
-newer write to the line is never overwritten by stale corrected data. The log
-will keep the first error in full (bank, set, way, address, array, class)
-with corrected and uncorrectable counters and an overflow bit.
+A double-bit data error in a dirty line on its way to memory must not reach
+memory. The deliver stage flags a failed line copy to the write-back buffer,
+and ``fl2_victim`` marks the entry failed. Snoop data from an L1 owner always
+brings a whole line and clears the mark, because then the newest data is
+good. A sealed dirty entry that is still failed is dropped instead of
+written, its owner is told as if the B had come, and its line goes on the
+bank's ``fl2_lost_list``. A write answered with an error goes on the list
+too. From the moment the failed copy lands in the buffer, the P0 lookup
+treats its line as listed, because the read that missed behind the eviction
+could otherwise fetch stale memory data in the cycle the entry is dropped.
+P1 answers reads of a listed line SLVERR.
+
+The scrubber (``fl2_scrubber``) offers one set/way work operation every
+``SCRUB_INTERVAL`` cycles. At P1 it reads the data row of its way, and the
+tag row is checked as for any operation, so a single-bit tag error gets the
+usual corrected-row write and the work operation is simply dropped. The
+scrubber holds no MSHR.
+
+Corrected data is written back by ``fl2_bank_correct``. Any data read whose
+line has single-bit errors only leaves its corrected copy there, and the
+scrubber then offers a by-line correction pass ahead of its next scrub read.
+The pass writes the copy in its own P1 slot. That slot is free because the
+arbiter starts nothing behind an operation that writes the data RAM in P2,
+and the write enable comes from flops, so it meets timing at P1. The plan had
+the correction made under an MSHR so that no newer write could be overwritten
+by stale corrected data. We get the same guarantee more cheaply: every data
+RAM write, including fills and merges, is compared with the row of a copy in
+flight or waiting, and a match discards the copy. A copy can therefore only
+be written over data that has not changed since it was read. One copy is held
+per bank, and a line found while it is taken is corrected on a later read.
+
+Still planned is the refetch of a clean line with a double-bit data error. A
+read of such a line is answered SLVERR (and logged as class 1 without an
+interrupt), and so is a partial write whose merge read finds one.
 
 Protocol models
 ---------------
@@ -699,8 +731,7 @@ Reset clears every control flop. Each bank then writes every tag row to all
 zeros, which is the invalid entry with correct check bits, one set per cycle,
 with its ready outputs held low until it is done. APB takes a transfer whose
 setup phase is in the first cycle after reset (``apb_pready`` is low in that
-cycle), while commits, retirements and maintenance (and later the scrubber)
-wait for every bank to finish initialising and show busy meanwhile.
+cycle), while commits, retirements, maintenance and the scrubber wait for every bank to finish initialising and show busy meanwhile.
 A command written straight after reset could otherwise walk rows that still
 hold random data.
 

@@ -12,7 +12,9 @@ the design of the way walker and the reconfiguration engine on paper before
 their RTL. Every fix below is part of the current
 architecture, and two of them (B2 and B5) replace parts of earlier fixes (A3
 and A15). Some of the fixes belong to features that are not built yet, and
-the last column says which.
+the last column says which. Rows E1 to E5 were found while the error
+handling, the scrubber and the lost-line list were designed. They were worked
+on paper against the RTL, and E1 changes the plan.
 
 Rows V1 to V6 come from a read of the verification of the landed block. They
 are weaknesses of the testbench, not faults of the design, and each names the
@@ -389,3 +391,52 @@ already handled, not built yet or still open.
      - The snoop engine keeps the last merged write and the partial write in
        its second pass by MSHR and core.
      - Bank unit ``random`` seed 9 (large build), which hung before the fix
+   * - E1
+     - The scrubber reads X at cycle t and finds a single-bit error. A
+       full-line WriteBack of X writes the data RAM at t+3, and the
+       correction write of the copy read at t then puts the old data back.
+     - Silent data corruption
+     - The plan made the correction under an MSHR. Instead, every data RAM
+       write is compared with the row of each corrected copy in flight or
+       waiting, and a match discards the copy, so the correction pass can
+       only write over unchanged data. It needs no MSHR and no staging
+       register.
+     - Fixed, ``test_scrub_vs_writeback``, and ``fl2_bank_correct_sva``
+       in every bank and top-level test
+   * - E2
+     - X is L2-dirty and its data row has a double-bit error. A miss evicts
+       X, the failed copy reaches the write-back entry, and a read of X that
+       misses behind the eviction waits for the entry. When the entry is
+       dropped instead of written, the fill reads stale memory data and
+       returns it with OKAY, before the lost-line list has X.
+     - Silent data corruption
+     - A dirty write-back entry with a failed copy answers the P0 lookup as
+       if its line were listed, from the cycle the copy lands until the
+       entry is dropped, and the list takes the line in that same cycle.
+     - Fixed, ``test_evict_double_dirty``
+   * - E3
+     - Software clears every lost-line entry in the cycle in which the bank
+       lists X again. The insert saw X already listed and did nothing, and
+       the clear then removed it.
+     - Silent data corruption
+     - An entry cleared in the same cycle counts as free and not as listed.
+     - Fixed, ``fl2_lost_list_sva``
+   * - E4
+     - A read of X misses while the write-back of X waits for its B, and the
+       B comes back with an error. The fill was held only until the B, so
+       it reads stale memory data and returns it with OKAY. The line goes on
+       the lost-line list one cycle too late for that read.
+     - Silent data corruption
+     - The completion pass of a miss checks the lost-line list again, and a
+       read whose line was listed while its fill was outstanding fails like
+       a fill with a memory error. The fill is held until the B, so the
+       line is always listed by then.
+     - Fixed, ``test_mem_write_error``
+   * - E5
+     - A tag single-bit error, a data double-bit error and a memory read
+       error reach one bank's error path in the same cycle, and the link to
+       the error log takes one report per cycle.
+     - Lost error count
+     - Each source keeps its oldest report and a count of the rest, and the
+       bank sends one report per cycle until every count is zero.
+     - Fixed, ``fl2_err_queue_sva``, register unit test

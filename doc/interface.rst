@@ -770,6 +770,12 @@ addition, the following give SLVERR:
 An SLVERR response never changes the directory. ``ace_rresp[3]`` (IsShared)
 is set only on an OKAY response to ReadShared.
 
+Every request that its port answers as unsupported or malformed sets the
+port's read or write bit in ``UNSUPPORTED`` and ``IRQ_STATUS`` bit 3 two
+cycles after its AR or AW handshake. The SLVERR answers for memory and array
+errors are logged as described in `Array errors`_ and do not touch
+``UNSUPPORTED``.
+
 Flow control and ordering per port
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -985,9 +991,9 @@ line ahead of it.
        outstanding
      - The set is visited again after the fill lands, and the line is then
        evicted
-   * - Scrubber correction meets a newer write to the line (planned)
-     - The correction is a second pass that holds the line, so the newer
-       data is never overwritten
+   * - Correction pass meets a newer write to the line
+     - The newer write discards the corrected copy, so the newer data is
+       never overwritten (see `Array errors`_)
    * - Commit and retirement at once
      - Both proceed. A retired or retiring way is never allocated, whatever
        the masks say.
@@ -1029,8 +1035,8 @@ transaction has ended.
 
 A read error on any beat (SLVERR or DECERR) fails the fill as described in
 `Errors and unsupported requests`_. A write error on B releases the
-write-back entry. Once the error log is built, the line address is also put
-on the lost-line list and reported as an uncorrectable error (planned).
+write-back entry, puts the line address on the lost-line list and is reported
+as an uncorrectable error.
 
 Arrays
 ------
@@ -1178,61 +1184,111 @@ no check bits. Neither is part of the back-door format.
 Array errors
 ~~~~~~~~~~~~
 
-The codes, correction on read and the handling of tag errors are built, and a
-double-bit data error found by a read or a partial write is answered SLVERR.
-The refetch of a clean line, the write-back of corrected data, the lost-line
-list, the scrubber, the error log and the error interrupts are planned, and
-the behaviour listed for them is what they will do. Until the log is built no
-array error is visible in a register or an interrupt.
+Every array error and every memory error response is reported by its bank to
+the error log (``ERR_*`` registers) and counted. A report is one event: one
+data row read that finds bad words (however many), one tag row read for each
+class it finds, one memory read burst with an error response on any beat, or
+one B with an error response. Corrected errors count in ``ERR_CORRECTED`` and
+every other class in ``ERR_UNCORRECTABLE``. The table gives the outcome of
+each event and the ``ERR_INFO`` class it is logged with. The interrupt bits
+are those of ``IRQ_STATUS``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 54 12
+   :widths: 30 48 8 14
 
    * - Event
      - Outcome
+     - Class
      - State
    * - Single-bit error in a tag entry
      - The operation is repeated from the corrected row, which the bank holds
        in a register while the set stays blocked, and the corrected row is
        written back. A stuck bit costs every access to the set one repeat but
-       never stops progress.
+       never stops progress. Bit 0.
+     - 0
      - Built
    * - Double-bit error in a tag entry of a non-retired way
      - The set is marked failed and the broken entry never hits. From then
        until the next reset, every request that misses in that set, the one
        that found the error included, is answered SLVERR with no state
        change. Hits in the other ways of the set are served. Logged with
-       bank, set and way, fatal interrupt.
-     - Built, log and interrupt planned
-   * - Single-bit error in a data word
-     - Corrected data is delivered, the corrected line is written back by a
-       second pass that holds the line, logged, corrected interrupt
-     - Correction built, rest planned
+       bank, set and way and a zero ``ERR_ADDR``. Bit 2.
+     - 3
+     - Built
+   * - Single-bit errors in the words of a data row
+     - Corrected data is delivered, and the corrected line is written back by
+       a correction pass (see below). Bit 0.
+     - 0
+     - Built
    * - Double-bit error, clean line, on a read
-     - The line is refetched from memory and the request completes normally.
-       Logged. Until the refetch is built the read is answered as for an
-       L2-dirty line.
+     - The line is to be refetched from memory and the request completed
+       normally. Until the refetch is built the read is answered as for an
+       L2-dirty line, but without an interrupt.
+     - 1
      - SLVERR built, refetch planned
    * - Double-bit error, L2-dirty line, on a read
-     - Every beat is SLVERR, the line is left in place so later reads fail
-       too, logged, uncorrectable interrupt
-     - Built, log and interrupt planned
+     - Every beat is SLVERR and the line is left in place, so later reads
+       fail too. Bit 1.
+     - 2
+     - Built
    * - Double-bit error in a word that a partial write merges into
      - A failed word is never re-encoded. An L2-dirty line fails the write
-       with SLVERR. A clean line is refetched and the write then merged.
-       Until the refetch is built a clean line also fails the write with
-       SLVERR.
+       with SLVERR. A clean line is to be refetched and the write then
+       merged. Until the refetch is built a clean line also fails the write
+       with SLVERR.
+     - 1 or 2
      - SLVERR built, refetch planned
-   * - Double-bit error in a dirty line being evicted, walked or cleaned
-     - The line is not written to memory. Its address goes on the bank's
-       lost-line list, and reads of it are answered SLVERR until software
-       clears the entry. Logged, uncorrectable interrupt.
-     - Planned
+   * - Double-bit error in an L2-dirty line being evicted, walked or cleaned
+     - If an L1 owner returns dirty data in its snoop response, that data is
+       written and nothing is lost. Otherwise the line is not written to
+       memory, its address goes on the bank's lost-line list, and the clean
+       request (if any) completes normally. Bit 1.
+     - 2
+     - Built
+   * - Memory read error on a fill
+     - SLVERR to the requester and every request merged onto the fill, no
+       allocation. Bit 1.
+     - 4
+     - Built
+   * - Memory write error
+     - The line's address goes on the bank's lost-line list. Bit 1.
+     - 5
+     - Built
    * - Lost-line list full
-     - The overflow bit is set and the fatal interrupt raised, because a
-       later read of the lost line could return stale data
-     - Planned
+     - The line is not recorded, ``LOST_STATUS.overflow`` is set and bit 2 is
+       raised, because a later read of the lost line could return stale data
+     - none
+     - Built
+
+A line on a bank's lost-line list has no good copy left. While it is listed,
+a ReadNoSnoop, ReadShared, ReadUnique or CleanUnique of it is answered SLVERR
+with no state change. Other requests to it are served normally, so a full
+line write can restore the data, but reads keep failing until software
+clears the entry through ``LOST_CLEAR``. A failed copy is treated as listed
+from the cycle it reaches the write-back buffer, and a read whose fill was
+outstanding when its line was listed fails like a fill with a memory error,
+so no read can return stale data around the loss. A line already on the list is not listed twice.
+
+A data row read with single-bit errors only (a demand read, a partial-write
+merge read, a victim read or a scrub read) leaves its corrected copy in the
+bank, and the bank's scrubber queues a correction pass for the line ahead of
+its next scrub read. The pass writes the corrected copy back with fresh
+check bits. Any write to the same data row after the read, including a fill
+of a new line into the way, discards the copy, so the pass never overwrites
+newer data. Each bank holds one corrected copy at a time, so a second line
+found while one waits is corrected when it is read again. Corrections run
+whatever ``SCRUB_CTRL`` holds.
+
+While ``SCRUB_CTRL.enable`` is set and initialisation has finished, each
+bank's scrubber reads one way of one set every ``SCRUB_INTERVAL`` cycles
+(counted from the previous scrub read), going through the ways of a set and
+then to the next set. A scrub read checks the tag row of its set and the data
+row of its way, with the outcomes above, and changes nothing else. Ways that
+are retired and entries that are invalid are not checked. A scrub read that
+finds a single-bit tag error is dropped after the row is rewritten, and the
+scrubber moves on. A full sweep of the large build at the default interval
+takes 1,024 x 4,096 cycles, about 52 ms at 80 MHz.
 
 Registers
 ---------
@@ -1315,7 +1371,7 @@ register reads zero until it is built.
      - UNSUPPORTED
      - W1C
      - 0
-     - Planned
+     - Built
      - Sticky unsupported-request status
    * - 0x050
      - RETIRE
@@ -1375,13 +1431,13 @@ register reads zero until it is built.
      - SCRUB_CTRL
      - RW
      - 0
-     - Planned
+     - Built
      - Scrubber enable
    * - 0x084
      - SCRUB_INTERVAL
      - RW
      - 0x0000_1000
-     - Planned
+     - Built
      - Cycles between scrub reads in a bank
    * - 0x088
      - WALK_RATE
@@ -1393,55 +1449,55 @@ register reads zero until it is built.
      - ERR_STATUS
      - W1C
      - 0
-     - Planned
+     - Built
      - Error log status
    * - 0x094
      - ERR_INFO
      - RO
      - 0
-     - Planned
+     - Built
      - First error, location and class
    * - 0x098
      - ERR_ADDR
      - RO
      - 0
-     - Planned
+     - Built
      - First error, line address
    * - 0x09C
      - ERR_CORRECTED
      - RW
      - 0
-     - Planned
+     - Built
      - Corrected-error counter
    * - 0x0A0
      - ERR_UNCORRECTABLE
      - RW
      - 0
-     - Planned
+     - Built
      - Uncorrectable-error counter
    * - 0x0B0
      - LOST_SELECT
      - RW
      - 0
-     - Planned
+     - Built
      - Lost-line list entry to read or clear
    * - 0x0B4
      - LOST_ENTRY
      - RO
      - 0
-     - Planned
+     - Built
      - Selected lost-line entry
    * - 0x0B8
      - LOST_CLEAR
      - WO
      -
-     - Planned
+     - Built
      - Clear lost-line entries
    * - 0x0BC
      - LOST_STATUS
      - RO, W1C
      - 0
-     - Planned
+     - Built
      - Lost-line list status
 
 Built registers
@@ -1691,8 +1747,8 @@ unknown. Walks take at most ``INTERNAL_MSHRS`` MSHRs and half of the
 write-back entries of a bank. A retirement of the large build visits 64 sets
 per bank, so it takes at least 512 cycles at the reset rate.
 
-Planned registers
-~~~~~~~~~~~~~~~~~
+Error, scrubber and lost-line registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -1790,6 +1846,26 @@ Planned registers
      - W1C
      - ``overflow``, a line was lost while its bank's list was full
 
+The error log captures the first report that arrives while
+``ERR_STATUS.valid`` is clear into ``ERR_INFO`` and ``ERR_ADDR`` and sets
+``valid``. A report that arrives while ``valid`` is set, or a second report
+in the cycle that fills the log, sets ``overflow``. When several banks report
+in one cycle, the lowest-numbered bank is captured. A report in the same cycle
+as a write that clears ``valid`` is captured, so the log is never blind. The
+counters add every report, several in one cycle included, and stop at
+0xFFFF_FFFF. A write to a counter clears it whatever its data and strobes,
+and reports of that same cycle are counted after the clear. For example, two
+banks that both find a single-bit data error in cycle t make
+``ERR_CORRECTED`` two higher, capture the lower bank in ``ERR_INFO`` and set
+``ERR_STATUS.overflow``.
+
+``LOST_ENTRY`` shows the entry that ``LOST_SELECT`` names. A bank number at or
+above ``NUM_BANKS`` reads as an empty entry, and clearing it does nothing.
+``LOST_CLEAR`` bit 0 clears the selected entry and bit 1 clears every entry of
+every bank. ``SCRUB_CTRL`` written in the first cycle after reset is held until
+initialisation ends, and ``SCRUB_INTERVAL`` reads back as written even when
+it acts as 16.
+
 Interrupts
 ~~~~~~~~~~
 
@@ -1797,9 +1873,9 @@ Each interrupt output is high while any of its ``IRQ_STATUS`` bits is set
 together with the matching ``IRQ_ENABLE`` bit: ``irq_corrected`` for bit 0,
 ``irq_uncorrectable`` for bits 1 and 3, ``irq_fatal`` for bit 2 and
 ``irq_maint`` for bits 4 to 9. A status bit is set by its event whatever the
-enable. Bits whose sources are planned (errors and unsupported requests) stay
-zero until those sources are built, so in the current RTL only bits 4 to 9
-can be set.
+enable. Bits 0 to 2 are set in the cycle after the error log receives the
+report, which is a few cycles after the event because each bank queues its
+reports.
 
 Performance limits
 ------------------

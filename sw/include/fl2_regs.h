@@ -47,8 +47,6 @@
 
 /* Unsupported requests, one bit per core and direction */
 #define FL2_UNSUPPORTED           0x048u
-#define FL2_UNSUPPORTED_READ(core)  (1u << (core))
-#define FL2_UNSUPPORTED_WRITE(core) (1u << (16u + (core)))
 #define FL2_UNSUPPORTED_READS     0xFu
 #define FL2_UNSUPPORTED_WRITES    (0xFu << 16)
 
@@ -126,8 +124,8 @@
 
 /* Lost-line lists */
 #define FL2_LOST_SELECT           0x0B0u
-#define FL2_LOST_SELECT_ENTRY(e)  ((uint32_t)(e) & 0x3u)
-#define FL2_LOST_SELECT_BANK(b)   (((uint32_t)(b) & 0x3u) << 8)
+#define FL2_LOST_SELECT_ENTRY     0x3u
+#define FL2_LOST_SELECT_BANK      (0x3u << 8)
 #define FL2_LOST_ENTRY            0x0B4u
 #define FL2_LOST_ENTRY_VALID      (1u << 0)
 #define FL2_LOST_ENTRY_LINE       0xFFFFFFC0u

@@ -51,14 +51,21 @@ The build is selected by the file list: `rtl/fl2_large.f`, `rtl/fl2_small.f` or
   flight to memory.
 - Hsiao SECDED on the tag and data arrays with correction on read. A tag single-bit error
   is corrected and the operation replays from a held corrected row. A tag double-bit error
-  marks the set failed, and misses in it are answered SLVERR.
+  marks the set failed, and misses in it are answered SLVERR. Corrected data lines are
+  written back by a correction pass, and a per-bank scrubber reads every set and way at a
+  programmable interval.
+- A dirty line whose data cannot reach memory (double-bit error on eviction, walk or clean,
+  or a write error) goes on its bank's four-entry lost-line list, and reads of it fail.
+- Error log with the first error in full, corrected and uncorrectable counters, and four
+  level interrupt outputs.
 - Run-time allocation masks per core with a validated commit.
 - Way retirement under traffic, recommissioning, and set/way or address-range
   clean, invalidate and clean-and-invalidate, run by a way walker in every
   bank through the pipeline at a programmable rate.
 - IHP SG13G2 SRAM macros behind two RAM wrappers (`fl2_sram_1p`, `fl2_sram_2p`).
-- APB register block with identification, status, masks, commit, retirement, maintenance
-  and interrupt registers, and a C header in `sw/include/fl2_regs.h`.
+- APB register block with identification, status, masks, commit, retirement, maintenance,
+  interrupt, error log, lost-line, scrubber and unsupported-request registers, and a C
+  header in `sw/include/fl2_regs.h`.
 
 The specification is `doc/interface.rst`, the design is explained in
 `doc/architecture.rst`, and the review of the plan is kept in `doc/design_review.rst`.
@@ -155,12 +162,9 @@ but do not fail it. The other known issues are:
 |---|---|
 | AXI priority of request traffic over way-walker write-backs | not built, walker and request write-backs share the AW channel round-robin |
 | retirement time and bandwidth loss under use case 1 traffic | not measured, the top-level retirement tests are not written yet |
-| `error` bits of RETIRE_STATUS and MAINT_STATUS | never set, because the lost-line list that reports a lost dirty line is not built |
 | way walker on a line that transactions keep busy | a visit that finds its way held is repeated but never waits in line like a request, so a line that is held again at every repeat could delay the end of a walk without bound (found by reasoning, no test) |
-| scrubber, error log, lost-line list, correction write-back, refetch of a clean line after a data double-bit error (answered SLVERR today) | not built yet |
-| sticky unsupported-request status and its interrupt bit | not built yet, the ingress answers SLVERR but does not report it |
+| refetch of a clean line after a data double-bit error | not built yet, such a read or partial write is answered SLVERR |
 | timing | `make synth` reports -4.71 ns worst setup slack at 80 MHz on the slow corner. Every failing path starts in the bank: the tag RAM output through the syndrome check, directory decision and victim choice into the write-back buffer, the data RAM enable and the P2 registers, and the MSHR pass offer into the P0 grant. The pipelining planned for them is listed in `syn/README.rst`. |
-| a data double-bit error in an L2-dirty line found by an eviction or a clean | the line is written to memory as read, without an error, because the lost-line list is not built (found by reading the write-back path, no test yet) |
 | wake-up of a miss waiting for a way | such a miss is woken by any release in its set, except while its port has another request waiting on the same MSHR for that MSHR's line (a line waiter, a merged reader or a WriteNoSnoop being prepared); it then waits for that MSHR to end, which can be a whole memory read longer (found by the bank unit random tests) |
 | mutation testing | `make mutants` fails: of the 30 mutants in `dv/mutants/mutants.tsv`, 19 are killed, 3 are proved equivalent, 2 are waived as equivalent, and 6 survive (m17, m18, m20, m24, m27, m28), so it is not in CI yet; the tests each survivor needs are listed in `dv/mutants/README.rst` |
 | reconfiguration tests | the tests in `dv/tests/reconfig` were written from the specification; the commit tests other than the stall measurement passed on the large build, `test_fill_error_ways` also on the small one, and the retirement, walker and maintenance tests have not been run against the walker RTL (see `dv/known_issues.txt`) |
