@@ -256,6 +256,7 @@ module fl2_regs
       .init_done(init_done),
       .write(write),
       .word_addr(word_addr),
+      .byte_mask(byte_mask),
       .write_bits(write_bits),
       .unsupported_read(unsupported_read),
       .unsupported_write(unsupported_write),

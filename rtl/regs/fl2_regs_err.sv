@@ -11,6 +11,7 @@ module fl2_regs_err
     input logic init_done,
     input logic write,
     input logic [APB_ADDR_W-1:0] word_addr,
+    input logic [APB_DATA_W-1:0] byte_mask,
     input logic [APB_DATA_W-1:0] write_bits,
     input logic [NUM_CORES-1:0] unsupported_read,
     input logic [NUM_CORES-1:0] unsupported_write,
@@ -62,6 +63,11 @@ module fl2_regs_err
     return write && word_addr == addr;
   endfunction
 
+  // New value of a read-write register, whose bytes with a low strobe are kept
+  function automatic reg_data_t merged(reg_data_t current);
+    return (current & ~byte_mask) | write_bits;
+  endfunction
+
   // Unsupported requests, sticky per core and direction
   logic [NUM_CORES-1:0] unsupported_read_seen;
   logic [NUM_CORES-1:0] unsupported_write_seen;
@@ -84,15 +90,22 @@ module fl2_regs_err
   // Scrubber control
   logic scrub_enable;
   logic [SCRUB_INTERVAL_W-1:0] scrub_interval;
+  reg_data_t scrub_ctrl_next;
+  reg_data_t scrub_interval_next;
+
+  assign scrub_ctrl_next = merged(APB_DATA_W'(scrub_enable));
+  assign scrub_interval_next = merged(APB_DATA_W'(scrub_interval));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       scrub_enable <= 1'b0;
       scrub_interval <= SCRUB_INTERVAL_RESET;
     end else begin
-      if (writes(ADDR_SCRUB_CTRL)) scrub_enable <= write_bits[SCRUB_ENABLE];
+      if (writes(ADDR_SCRUB_CTRL)) begin
+        scrub_enable <= scrub_ctrl_next[SCRUB_ENABLE];
+      end
       if (writes(ADDR_SCRUB_INTERVAL)) begin
-        scrub_interval <= write_bits[SCRUB_INTERVAL_W-1:0];
+        scrub_interval <= scrub_interval_next[SCRUB_INTERVAL_W-1:0];
       end
     end
   end
@@ -147,14 +160,18 @@ module fl2_regs_err
   lost_entry_t lost_selected;
   logic lost_overflow;
   logic [NUM_BANKS-1:0] lost_nonempty;
+  reg_data_t lost_select_next;
+
+  assign lost_select_next = merged(APB_DATA_W'(lost_select_entry)
+      | (APB_DATA_W'(lost_select_bank) << LOST_SELECT_BANK_LSB));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       lost_select_entry <= '0;
       lost_select_bank <= '0;
     end else if (writes(ADDR_LOST_SELECT)) begin
-      lost_select_entry <= write_bits[LOST_IDX_W-1:0];
-      lost_select_bank <= write_bits[LOST_SELECT_BANK_LSB+:LOST_SELECT_BANK_W];
+      lost_select_entry <= lost_select_next[LOST_IDX_W-1:0];
+      lost_select_bank <= lost_select_next[LOST_SELECT_BANK_LSB+:LOST_SELECT_BANK_W];
     end
   end
 

@@ -567,6 +567,9 @@ module fl2_regs_tb;
     logic [31:0] data;
     logic [31:0] lost_line;
     logic [31:0] interval;
+    logic [31:0] select;
+    logic [3:0] strb;
+    bit enable;
     int unsigned clears_before;
 
     // Start from a clean log, whatever the random traffic wrote
@@ -695,17 +698,35 @@ module fl2_regs_tb;
     cfg.lost = '0;
 
     // Scrubber controls, with short intervals raised to 16 on their way to the banks
-    for (int unsigned step = 0; step < 6; step++) begin
-      interval = (step % 2 == 0) ? 32'($urandom_range(0, 20)) : $urandom;
-      apb_write(ADDR_SCRUB_INTERVAL, interval);
-      apb_write(ADDR_SCRUB_CTRL, 32'(step % 2));
-      check_read(ADDR_SCRUB_INTERVAL, interval & 32'hff_ffff, "SCRUB_INTERVAL");
-      check_read(ADDR_SCRUB_CTRL, 32'(step % 2), "SCRUB_CTRL");
-      expect_equal("scrub_enable", 32'(cfg.scrub_enable), 32'(step % 2));
-      expect_equal("scrub_interval", 32'(cfg.scrub_interval),
-                   ((interval & 32'hff_ffff) < 16) ? 32'd16 : interval & 32'hff_ffff);
+    apb_write(ADDR_SCRUB_INTERVAL, 32'h1000);
+    interval = 32'h1000;
+    enable = 1'b0;
+    for (int unsigned step = 0; step < 12; step++) begin
+      strb = (step < 4) ? 4'hf : 4'($urandom);
+      data = (step % 3 == 0) ? 32'($urandom_range(0, 20)) : $urandom;
+      apb_write(ADDR_SCRUB_INTERVAL, data, strb);
+      interval = ((interval & ~strobe_mask(strb)) | (data & strobe_mask(strb))) & 32'hff_ffff;
+      data = $urandom;
+      apb_write(ADDR_SCRUB_CTRL, data, strb);
+      if (strb[0]) enable = data[0];
+      check_read(ADDR_SCRUB_INTERVAL, interval, "SCRUB_INTERVAL");
+      check_read(ADDR_SCRUB_CTRL, 32'(enable), "SCRUB_CTRL");
+      expect_equal("scrub_enable", 32'(cfg.scrub_enable), 32'(enable));
+      expect_equal("scrub_interval", 32'(cfg.scrub_interval), (interval < 16) ? 32'd16 : interval);
     end
     apb_write(ADDR_SCRUB_CTRL, 32'h0);
+
+    // LOST_SELECT keeps the bytes whose strobe is low
+    apb_write(ADDR_LOST_SELECT, 32'h0000_0201);
+    for (int unsigned step = 0; step < 8; step++) begin
+      strb = 4'($urandom);
+      data = $urandom;
+      select = 32'h0000_0201;
+      select = ((select & ~strobe_mask(strb)) | (data & strobe_mask(strb))) & 32'h0000_0303;
+      apb_write(ADDR_LOST_SELECT, data, strb);
+      check_read(ADDR_LOST_SELECT, select, "LOST_SELECT with strobes");
+      apb_write(ADDR_LOST_SELECT, 32'h0000_0201);
+    end
   endtask
 
   initial begin : run
