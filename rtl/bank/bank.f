@@ -15,6 +15,7 @@ fl2_victim.sv
 fl2_way_walker.sv
 fl2_lost_list.sv
 fl2_err_queue.sv
+fl2_bank_errors.sv
 fl2_bank_correct.sv
 fl2_scrubber.sv
 fl2_bank.sv

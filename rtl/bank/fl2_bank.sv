@@ -646,54 +646,39 @@ module fl2_bank
     end
   end
 
-  // Tag errors seen in P1 and reported from P2, lowest way first
-  way_mask_t p1_tag_single;
-  way_mask_t p1_tag_double;
-  way_idx_t p1_single_way;
-  way_idx_t p1_double_way;
-  set_idx_t p2_error_set;
-  way_idx_t p2_single_way;
-  way_idx_t p2_double_way;
-  tag_t p2_single_tag;
+  // Error reports
+  tag_t read_tag;
+  logic read_checked;
 
-  assign p1_tag_single = arr.tag_rd_single & ~(retired & ~retiring);
-  assign p1_tag_double = arr.tag_rd_double & ~(retired & ~retiring);
-
-  always_comb begin
-    p1_single_way = '0;
-    p1_double_way = '0;
-    for (int w = int'(NUM_WAYS) - 1; w >= 0; w--) begin
-      if (p1_tag_single[w]) p1_single_way = way_idx_t'(w);
-      if (p1_tag_double[w]) p1_double_way = way_idx_t'(w);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    p2_error_set  <= line_set(p1_op.line);
-    p2_single_way <= p1_single_way;
-    p2_double_way <= p1_double_way;
-    p2_single_tag <= arr.tag_rd_fixed[p1_single_way].tag;
-  end
-
-  // Data reads carried to P3, where their decode is known
-  typedef struct packed {
-    logic read;
-    set_idx_t set;
-    way_idx_t way;
-    tag_entry_t entry;
-  } data_read_t;
-
-  data_read_t p1_data_read;
-  data_read_t p2_data_read;
-  data_read_t p3_data_read;
-
-  always_comb begin
-    p1_data_read.read = pipe_data_en && !pipe_data_we;
-    p1_data_read.set = pipe_data_row[ROW_W-1:WAY_W];
-    p1_data_read.way = pipe_data_row[WAY_W-1:0];
-    p1_data_read.entry = arr.tag_rd_raw[p1_data_read.way];
-    p1_data_read.entry.valid &= !(retired[p1_data_read.way] && !retiring[p1_data_read.way]);
-  end
+  fl2_bank_errors #(
+      .BANK_ID(BANK_ID)
+  ) u_errors (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ignored(retired & ~retiring),
+      .p1_line(p1_op.line),
+      .tag_rd_raw(arr.tag_rd_raw),
+      .tag_rd_fixed(arr.tag_rd_fixed),
+      .tag_rd_single(arr.tag_rd_single),
+      .tag_rd_double(arr.tag_rd_double),
+      .pipe_data_en(pipe_data_en),
+      .pipe_data_we(pipe_data_we),
+      .pipe_data_row(pipe_data_row),
+      .read_tag(read_tag),
+      .read_checked(read_checked),
+      .events(errors),
+      .ar_valid(mem.ar_valid),
+      .ar_ready(mem.ar_ready),
+      .ar_id(mem.ar_id),
+      .ar_line(mem.ar_line),
+      .r_valid(mem.r_valid),
+      .r_ready(mem.r_ready),
+      .r_id(mem.r_id),
+      .r_last(mem.r_last),
+      .write_error_line(lost_insert_line),
+      .report_valid(cfg.err_valid),
+      .report(cfg.err_report)
+  );
 
   // Corrected copies written back by a correction pass
   logic correct_pass;
@@ -706,10 +691,10 @@ module fl2_bank
   ) u_correct (
       .clk(clk),
       .rst_n(rst_n),
-      .read(p1_data_read.read),
+      .read(pipe_data_en && !pipe_data_we),
       .read_row(pipe_data_row),
-      .read_tag(p1_data_read.entry.tag),
-      .read_checked(p1_data_read.entry.valid),
+      .read_tag(read_tag),
+      .read_checked(read_checked),
       .rdata(arr.data_rdata),
       .rd_single(arr.data_rd_single),
       .rd_double(arr.data_rd_double),
@@ -726,114 +711,6 @@ module fl2_bank
       .data_wdata(arr.data_wdata),
       .correct_valid(correct_valid),
       .correct_line(correct_line)
-  );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      p2_data_read <= '0;
-      p3_data_read <= '0;
-    end else begin
-      p2_data_read <= p1_data_read;
-      p3_data_read <= p2_data_read;
-    end
-  end
-
-  // Memory read errors, one report per burst with the line its MSHR asked for
-  line_addr_t fill_line[NUM_MSHRS];
-  logic [NUM_MSHRS-1:0] fill_failed;
-  logic r_last_take;
-  logic fill_report;
-
-  assign r_last_take = mem.r_valid && mem.r_ready && mem.r_last;
-  assign fill_report = r_last_take && (errors.fill_error || fill_failed[mem.r_id]);
-
-  always_ff @(posedge clk) begin
-    if (mem.ar_valid && mem.ar_ready) begin
-      fill_line[mem.ar_id] <= mem.ar_line;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fill_failed <= '0;
-    end else if (r_last_take) begin
-      fill_failed[mem.r_id] <= 1'b0;
-    end else if (errors.fill_error) begin
-      fill_failed[mem.r_id] <= 1'b1;
-    end
-  end
-
-  // Error reports to the log
-  localparam int unsigned ERR_SOURCES = 5;
-  localparam int unsigned SOURCE_TAG_DOUBLE = 0;
-  localparam int unsigned SOURCE_TAG_SINGLE = 1;
-  localparam int unsigned SOURCE_DATA = 2;
-  localparam int unsigned SOURCE_FILL = 3;
-  localparam int unsigned SOURCE_WRITE = 4;
-
-  logic [ERR_SOURCES-1:0] err_found;
-  err_report_t [ERR_SOURCES-1:0] err_found_report;
-  logic data_error;
-
-  assign data_error = (errors.data_single || errors.data_double) && p3_data_read.read
-      && p3_data_read.entry.valid;
-
-  always_comb begin
-    err_found = '0;
-    err_found[SOURCE_TAG_DOUBLE] = errors.tag_double;
-    err_found[SOURCE_TAG_SINGLE] = errors.tag_single;
-    err_found[SOURCE_DATA] = data_error;
-    err_found[SOURCE_FILL] = fill_report;
-    err_found[SOURCE_WRITE] = errors.write_error;
-
-    // A tag double-bit error loses the address, so none is given
-    err_found_report[SOURCE_TAG_DOUBLE] = '{
-        err_class: ERR_TAG_DOUBLE,
-        array: ERR_ARRAY_TAG,
-        set: p2_error_set,
-        way: p2_double_way,
-        line: '0
-    };
-    err_found_report[SOURCE_TAG_SINGLE] = '{
-        err_class: ERR_CORRECTED,
-        array: ERR_ARRAY_TAG,
-        set: p2_error_set,
-        way: p2_single_way,
-        line: make_line(p2_single_tag, p2_error_set, BANK_ID)
-    };
-    err_found_report[SOURCE_DATA] = '{
-        err_class: !errors.data_double ? ERR_CORRECTED
-            : p3_data_read.entry.dirty ? ERR_DOUBLE_DIRTY : ERR_DOUBLE_CLEAN,
-        array: ERR_ARRAY_DATA,
-        set: p3_data_read.set,
-        way: p3_data_read.way,
-        line: make_line(p3_data_read.entry.tag, p3_data_read.set, BANK_ID)
-    };
-    err_found_report[SOURCE_FILL] = '{
-        err_class: ERR_MEM_READ,
-        array: ERR_ARRAY_MEMORY,
-        set: line_set(fill_line[mem.r_id]),
-        way: '0,
-        line: fill_line[mem.r_id]
-    };
-    err_found_report[SOURCE_WRITE] = '{
-        err_class: ERR_MEM_WRITE,
-        array: ERR_ARRAY_MEMORY,
-        set: line_set(lost_insert_line),
-        way: '0,
-        line: lost_insert_line
-    };
-  end
-
-  fl2_err_queue #(
-      .SOURCES(ERR_SOURCES)
-  ) u_err_queue (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(err_found),
-      .in_report(err_found_report),
-      .out_valid(cfg.err_valid),
-      .out_report(cfg.err_report)
   );
 
 endmodule

@@ -90,11 +90,11 @@ module fl2_regs_err
   // Scrubber control
   logic scrub_enable;
   logic [SCRUB_INTERVAL_W-1:0] scrub_interval;
-  reg_data_t scrub_ctrl_next;
-  reg_data_t scrub_interval_next;
+  logic scrub_enable_next;
+  logic [SCRUB_INTERVAL_W-1:0] scrub_interval_next;
 
-  assign scrub_ctrl_next = merged(APB_DATA_W'(scrub_enable));
-  assign scrub_interval_next = merged(APB_DATA_W'(scrub_interval));
+  assign scrub_enable_next = 1'(merged(APB_DATA_W'(scrub_enable)) >> SCRUB_ENABLE);
+  assign scrub_interval_next = SCRUB_INTERVAL_W'(merged(APB_DATA_W'(scrub_interval)));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -102,10 +102,10 @@ module fl2_regs_err
       scrub_interval <= SCRUB_INTERVAL_RESET;
     end else begin
       if (writes(ADDR_SCRUB_CTRL)) begin
-        scrub_enable <= scrub_ctrl_next[SCRUB_ENABLE];
+        scrub_enable <= scrub_enable_next;
       end
       if (writes(ADDR_SCRUB_INTERVAL)) begin
-        scrub_interval <= scrub_interval_next[SCRUB_INTERVAL_W-1:0];
+        scrub_interval <= scrub_interval_next;
       end
     end
   end
@@ -160,18 +160,23 @@ module fl2_regs_err
   lost_entry_t lost_selected;
   logic lost_overflow;
   logic [NUM_BANKS-1:0] lost_nonempty;
-  reg_data_t lost_select_next;
+  reg_data_t lost_select_now;
+  lost_idx_t lost_select_entry_next;
+  logic [LOST_SELECT_BANK_W-1:0] lost_select_bank_next;
 
-  assign lost_select_next = merged(APB_DATA_W'(lost_select_entry)
-      | (APB_DATA_W'(lost_select_bank) << LOST_SELECT_BANK_LSB));
+  assign lost_select_now = APB_DATA_W'(lost_select_entry)
+      | (APB_DATA_W'(lost_select_bank) << LOST_SELECT_BANK_LSB);
+  assign lost_select_entry_next = LOST_IDX_W'(merged(lost_select_now));
+  assign lost_select_bank_next = LOST_SELECT_BANK_W'(merged(lost_select_now)
+      >> LOST_SELECT_BANK_LSB);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       lost_select_entry <= '0;
       lost_select_bank <= '0;
     end else if (writes(ADDR_LOST_SELECT)) begin
-      lost_select_entry <= lost_select_next[LOST_IDX_W-1:0];
-      lost_select_bank <= lost_select_next[LOST_SELECT_BANK_LSB+:LOST_SELECT_BANK_W];
+      lost_select_entry <= lost_select_entry_next;
+      lost_select_bank <= lost_select_bank_next;
     end
   end
 
