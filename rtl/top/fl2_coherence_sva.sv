@@ -279,6 +279,34 @@ module fl2_coherence_sva
     end
   end
 
+  // A tag double-bit error in the watched set loses its holders, which the specification
+  // makes a fatal error, so inclusion of the watched line is no longer checked after it
+  logic [NUM_BANKS-1:0] read_watch_q;
+  logic [NUM_BANKS-1:0] read_double;
+  logic set_failed_q;
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : gen_read_tap
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        read_watch_q[bank] <= 1'b0;
+      end else begin
+        read_watch_q[bank] <= gen_bank[bank].u_bank.arr.tag_rd_en &&
+            gen_bank[bank].u_bank.arr.tag_rd_set == addr_set({watch_line, 6'd0}) &&
+            bank_idx_t'(bank) == addr_bank({watch_line, 6'd0});
+      end
+    end
+
+    assign read_double[bank] = read_watch_q[bank] && gen_bank[bank].u_bank.arr.tag_rd_double != '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      set_failed_q <= 1'b0;
+    end else if (read_double != '0) begin
+      set_failed_q <= 1'b1;
+    end
+  end
+
   core_mask_t holders;
 
   always_comb begin
@@ -306,7 +334,8 @@ module fl2_coherence_sva
     else $error("core %0d may write the watched line while another core holds it", core);
 
     sva_inclusion :
-    assert property (@(posedge clk) !rst_n || perm_q[core] == PERM_NONE || holders[core])
+    assert property (@(posedge clk) !rst_n || set_failed_q || perm_q[core] == PERM_NONE ||
+        holders[core])
     else $error("core %0d may hold the watched line without its holder bit in the L2", core);
 
     sva_progress :
