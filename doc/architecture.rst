@@ -50,8 +50,8 @@ Units
      - Merges the snoops of every bank onto AC, routes CR and CD back, holds
        snoops to lines the core may not be snooped on yet
    * - Bank pipeline
-     - bank, bank_pkg, bank_arb, bank_lookup, bank_resolve, bank_decide,
-       bank_update, bank_deliver, plru, dir
+     - bank, bank_pkg, bank_arb, bank_lookup, bank_resolve, bank_match,
+       bank_decide, bank_update, bank_deliver, plru, dir
      - one per bank
      - Arbitration, P0 to P3, same-set blocking, directory next state,
        victim choice within the allowed ways, responses, mask commit,
@@ -215,12 +215,12 @@ ahead of the ports. Every operation then flows through four stages.
      - Work
    * - P0
      - ``fl2_bank_lookup``
-     - Operation select, MSHR CAM lookup, tag RAM read of the whole set
+     - Operation select, tag RAM read of the whole set
    * - P1
-     - ``fl2_bank_decide``
-     - Tag compare on the raw bits, tag syndrome check, directory decision
-       (``fl2_dir``), victim choice (``fl2_plru``), speculative data RAM
-       read of the hit or victim way
+     - ``fl2_bank_match``, ``fl2_bank_decide``
+     - MSHR CAM lookup, tag compare on the raw bits, tag syndrome check,
+       directory decision (``fl2_dir``), victim choice (``fl2_plru``),
+       speculative data RAM read of the hit or victim way
    * - P2
      - ``fl2_bank_update``
      - Tag and directory write of the whole row, data RAM write, MSHR
@@ -231,15 +231,19 @@ ahead of the ports. Every operation then flows through four stages.
      - Data SECDED decode and correction, response, line delivered to a
        write-back entry or the staging register, partial-write merge
 
-``fl2_bank_decide`` ends in the P2 registers, and ``fl2_bank_update`` drives
-the arrays, the MSHR command and the write-back allocation from them. It also
-keeps the failed sets and the corrected tag row that P1 reads. The two are
-wired together in ``fl2_bank_resolve``. ``fl2_bank`` holds the stages together
+In P1, ``fl2_bank_match`` compares the tags, picks the victim and starts the
+data RAM read, and ``fl2_bank_decide`` makes the directory decision from the
+entry it found. ``fl2_bank_update`` registers the decision and drives the
+arrays, the MSHR command and the write-back allocation from it. It also keeps
+the failed sets and the corrected tag row that P1 reads. The three are wired
+together in ``fl2_bank_resolve``. ``fl2_bank`` holds the stages together
 with the MSHRs, the snoop engine, the write-back buffer and the array
 controller, and applies mask commits.
 
-The data RAM is used at most once per operation. Reads are speculative at
-P1. Writes happen at P2 from registered hit, syndrome and owner results,
+The data RAM is used at most once per operation. Every operation in P1 reads
+the hit or victim way, and P3 uses the data only when the registered
+decision asks for it, because the exact decision settles too late for the
+RAM enable. Writes happen at P2 from registered hit, syndrome and owner results,
 because the path from the tag RAM through the checks to the data write enable
 does not fit in one cycle at the slow corner. The arbiter starts nothing
 behind an operation that may write the data RAM in P2, so a P2 write never
@@ -248,7 +252,9 @@ meets a P1 read.
 An operation may not enter P0 while an older operation on the same set sits
 in P1 or P2. This costs at most two bubbles and means the tag row read at P0
 is always current, so there is no tag bypass. Tag writes always rewrite the
-whole row from the copy read at P0.
+whole row from the copy read at P0. The same rule lets the MSHR lookup wait
+until P1, where it runs from registers beside the tag RAM access, because no
+MSHR update of the line can fall between the lookup and the decision.
 
 A completion pass takes its line from a copy of the staging register made in
 P2, so the staging register is free again a cycle earlier. A partial write
@@ -259,9 +265,10 @@ at P3, and the second writes the line back with fresh check bits.
 Tag errors
 ~~~~~~~~~~
 
-Tag compare runs on the raw bits in parallel with the syndrome check. When
-the check finds a single-bit error in a non-retired way, the operation's data
-access is cancelled, the corrected row is written back at P2, and the
+Tag compare runs on the raw bits in parallel with the syndrome check, and
+the check only acts at the P2 registers, so the decision never waits for it.
+When the check finds a single-bit error in a non-retired way, the operation's
+data access is cancelled, the corrected row is written back at P2, and the
 operation is run again from the corrected row, which the bank holds in a
 register while the set stays blocked. A port request is NACKed and woken in
 the same cycle, so it comes straight back through the arbiter. Rereading the
@@ -273,8 +280,9 @@ checks, so retiring the way that holds a stuck bit silences it once its walk
 has ended.
 
 A double-bit error in a tag entry loses the line's address and holders, so
-the dirty data and any L1 copies cannot be found. The bank marks the set
-failed and answers SLVERR to every request that misses in it until reset,
+the dirty data and any L1 copies cannot be found. The operation is repeated
+in the same way as for a single-bit error, from the row with the broken
+entries cleared, and the bank marks the set failed and answers SLVERR to every request that misses in it until reset,
 WriteBack, WriteClean, Evict and clean misses included. Without this, a later read of a dirty line that lived in the broken entry
 would miss, fetch stale memory data and return it with OKAY. Hits in the
 other ways of the set carry on.

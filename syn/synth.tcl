@@ -12,7 +12,8 @@ set period_ps 12500
 set dont_use {sg13g2_lgcp_1 sg13g2_slgcp_1 sg13g2_sighold sg13g2_dfrbp_2}
 set units {
   fl2_ingress fl2_ingress_dispatch fl2_ingress_read fl2_ingress_write fl2_snoop_port
-  fl2_bank fl2_bank_arb fl2_bank_lookup fl2_bank_decide fl2_bank_update fl2_bank_deliver fl2_dir
+  fl2_bank fl2_bank_arb fl2_bank_lookup fl2_bank_match fl2_bank_decide fl2_bank_update
+  fl2_bank_deliver fl2_dir
   fl2_plru fl2_mshr_entries fl2_mshr_stage fl2_snoop_engine fl2_victim fl2_array_ctrl
   fl2_axi_master fl2_regs
 }

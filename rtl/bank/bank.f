@@ -3,6 +3,7 @@ fl2_plru.sv
 fl2_dir.sv
 fl2_bank_arb.sv
 fl2_bank_lookup.sv
+fl2_bank_match.sv
 fl2_bank_decide.sv
 fl2_bank_update.sv
 fl2_bank_resolve.sv

@@ -22,7 +22,10 @@ module fl2_bank_arb
 
     // Internal pass
     input logic pass_valid,
+    // Read only by the bound checker
+    /* verilator lint_off UNUSEDSIGNAL */
     input set_idx_t pass_set,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic pass_alloc_wb,
 
     // Walker or scrubber work
@@ -68,12 +71,11 @@ module fl2_bank_arb
     return !(p1_valid && p1_set == set) && !(p2_valid && p2_set == set);
   endfunction
 
-  // Internal pass
+  // Internal pass. The MSHRs offer no pass on a set in P1 or P2, so we skip that check
+  // here to keep the late offer off the set compare.
   logic pass_ok;
 
-  assign pass_ok = pass_valid && set_free(
-      pass_set
-  ) && (!pass_alloc_wb || ((WB_COUNT_W + 1)'(wb_free) > wb_needed));
+  assign pass_ok = pass_valid && (!pass_alloc_wb || ((WB_COUNT_W + 1)'(wb_free) > wb_needed));
 
   assign grant_pass = open && pass_ok;
 

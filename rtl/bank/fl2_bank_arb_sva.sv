@@ -6,6 +6,7 @@ module fl2_bank_arb_sva
     input logic rst_n,
     input logic [NUM_CORES-1:0] grant_port,
     input logic grant_pass,
+    input logic pass_valid,
     input req_t [NUM_CORES-1:0] port_req,
     input set_idx_t pass_set,
     input logic p1_valid,
@@ -22,10 +23,11 @@ module fl2_bank_arb_sva
   assert property (!(grant_pass && grant_port != '0))
   else $error("internal pass and port granted together");
 
-  // Same-set hazard: nothing enters P0 while an older operation on its set is in P1 or P2
-  assert property (grant_pass |-> !(p1_valid && p1_set == pass_set)
+  // Same-set hazard: nothing enters P0 while an older operation on its set is in P1 or P2.
+  // The arbiter relies on the MSHRs for passes and offers none on such a set.
+  assert property (pass_valid |-> !(p1_valid && p1_set == pass_set)
                    && !(p2_valid && p2_set == pass_set))
-  else $error("internal pass entered behind an operation on set %0d", pass_set);
+  else $error("internal pass offered behind an operation on set %0d", pass_set);
 
   for (genvar p = 0; p < NUM_CORES; p++) begin : gen_port
     assert property (grant_port[p] |-> !(p1_valid && p1_set == addr_set(
@@ -47,6 +49,7 @@ bind fl2_bank_arb fl2_bank_arb_sva u_bank_arb_sva (
     .rst_n(rst_n),
     .grant_port(grant_port),
     .grant_pass(grant_pass),
+    .pass_valid(pass_valid),
     .port_req(port_req),
     .pass_set(pass_set),
     .p1_valid(p1_valid),

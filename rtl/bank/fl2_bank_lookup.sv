@@ -1,4 +1,4 @@
-// P0 of the bank pipeline: operation select, tag read and MSHR lookup
+// P0 of the bank pipeline: operation select and tag read, with the MSHR lookup in P1
 module fl2_bank_lookup
   import fl2_pkg::*;
   import fl2_bank_pkg::*;
@@ -15,7 +15,7 @@ module fl2_bank_lookup
     input work_req_t work_req,
     input mshr_info_t pass_info,
 
-    // MSHR lookup in P0
+    // MSHR lookup in P1
     output line_addr_t query_line,
     input cam_t query_cam,
 
@@ -89,8 +89,7 @@ module fl2_bank_lookup
       || (grant_port != '0);
 
   assign p0_partial = p0_valid && p0_op.partial;
-  assign query_line = p0_op.line;
-  assign tag_rd_en  = p0_valid;
+  assign tag_rd_en = p0_valid;
   assign tag_rd_set = line_set(p0_op.line);
 
   // P1 registers
@@ -109,7 +108,6 @@ module fl2_bank_lookup
   always_ff @(posedge clk) begin
     if (p0_valid) begin
       p1_op   <= p0_op;
-      p1_cam  <= query_cam;
       p1_info <= pass_info;
     end
     if (p0_valid && (p0_writes_data || grant_pass)) begin
@@ -117,5 +115,10 @@ module fl2_bank_lookup
       p1_strb <= p0_strb;
     end
   end
+
+  // The lookup runs beside the tag RAM access. No older operation on the set is in
+  // P2, so no MSHR update of the line can fall between the lookup and the decision.
+  assign query_line = p1_op.line;
+  assign p1_cam = query_cam;
 
 endmodule

@@ -1,4 +1,4 @@
-// P1 and P2 of the bank pipeline, the decision and the update that applies it
+// P1 and P2 of the bank pipeline: tag match, decision and the update that applies it
 module fl2_bank_resolve
   import fl2_pkg::*;
   import fl2_bank_pkg::*;
@@ -100,31 +100,110 @@ module fl2_bank_resolve
     output logic tag_double_event
 );
 
+  // Tag match
+  logic hit;
+  way_idx_t hit_way;
+  way_idx_t line_way;
+  tag_entry_t entry;
+  logic victim_ok;
+  way_idx_t victim_way;
+  tag_entry_t victim_entry;
+  logic single_error;
+  logic double_error;
+  logic tag_error;
+  logic override_used;
+  tag_row_t cleaned_row;
+  logic data_read;
+  logic [ROW_W-1:0] data_read_row;
   logic p1_override;
   tag_row_t override_row;
   logic [SETS_PER_BANK-1:0] failed_sets;
-  logic override_used;
-  logic data_read;
-  logic [ROW_W-1:0] data_read_row;
-  logic p2_tag_we;
-  logic p2_entry_we;
-  set_idx_t p2_set;
-  tag_row_t p2_row;
-  way_idx_t p2_way;
-  tag_entry_t p2_entry;
-  logic p2_data_we;
-  logic p2_from_staging;
-  word_mask_t p2_word_mask;
-  mshr_cmd_t p2_mcmd;
-  wb_alloc_t p2_wb;
-  logic p2_touch;
-  mshr_idx_t p2_rsp_mshr;
-  logic p2_rsp_from_alloc;
-  logic p2_wb_from_alloc;
-  wb_idx_t p2_wb_entry;
-  logic p2_wb_read;
-  logic p2_fail;
-  logic p2_override;
+  logic walk_op;
+  line_addr_t walk_line;
+  logic walk_present;
+
+  fl2_bank_match #(
+      .BANK_ID(BANK_ID)
+  ) u_match (
+      .clk(clk),
+      .rst_n(rst_n),
+      .p1_valid(p1_valid),
+      .p1_line(p1_op.line),
+      .p1_pass(p1_op.pass),
+      .p1_port(p1_op.port),
+      .p1_set_ways(p1_cam.set_ways),
+      .p1_info_way(p1_info.way),
+      .p1_work(p1_op.work),
+      .p1_by_line(p1_op.by_line),
+      .p1_way(p1_op.way),
+      .p1_mshr(p1_op.mshr),
+      .p1_info_miss(p1_info.miss),
+      .p1_info_drain(p1_info.drain),
+      .tag_rd_raw(tag_rd_raw),
+      .tag_rd_fixed(tag_rd_fixed),
+      .tag_rd_single(tag_rd_single),
+      .tag_rd_double(tag_rd_double),
+      .p1_override(p1_override),
+      .override_row(override_row),
+      .mask_active(mask_active),
+      .retired(retired),
+      .retiring(retiring),
+      .walk_first(walk_first),
+      .walk_last(walk_last),
+      .plru_set(plru_set),
+      .plru_candidates(plru_candidates),
+      .plru_victim(plru_victim),
+      .hit(hit),
+      .hit_way(hit_way),
+      .line_way(line_way),
+      .entry(entry),
+      .victim_ok(victim_ok),
+      .victim_way(victim_way),
+      .victim_entry(victim_entry),
+      .walk_op(walk_op),
+      .walk_line(walk_line),
+      .walk_present(walk_present),
+      .single_error(single_error),
+      .double_error(double_error),
+      .tag_error(tag_error),
+      .override_used(override_used),
+      .cleaned_row(cleaned_row),
+      .data_read(data_read),
+      .data_read_row(data_read_row)
+  );
+
+  // Decision
+  logic n_tag_we;
+  logic n_entry_we;
+  way_idx_t n_way;
+  tag_entry_t n_entry;
+  logic n_read;
+  logic n_data_we;
+  logic n_from_staging;
+  word_mask_t n_word_mask;
+  mshr_cmd_t n_mcmd;
+  wb_alloc_t n_wb;
+  logic n_touch;
+  logic n_rsp_valid;
+  rsp_kind_e n_rsp_kind;
+  logic n_rsp_error;
+  logic n_rsp_shared;
+  mshr_idx_t n_rsp_mshr;
+  logic n_rsp_from_alloc;
+  logic n_rsp_line;
+  logic n_self_wake;
+  logic n_to_wb;
+  logic n_wb_from_alloc;
+  wb_idx_t n_wb_entry;
+  logic n_to_stage;
+  logic n_merge;
+  logic n_wb_read;
+  logic n_base_wb;
+  logic n_blend;
+  logic n_base_line;
+  logic n_fail;
+  logic n_override;
+  logic n_walk_revisit;
 
   fl2_bank_decide #(
       .BANK_ID(BANK_ID)
@@ -133,110 +212,114 @@ module fl2_bank_resolve
       .rst_n(rst_n),
       .p1_valid(p1_valid),
       .p1_op(p1_op),
-      .p1_data(p1_data),
       .p1_strb(p1_strb),
       .p1_cam(p1_cam),
       .p1_info(p1_info),
-      .tag_rd_raw(tag_rd_raw),
-      .tag_rd_fixed(tag_rd_fixed),
-      .tag_rd_single(tag_rd_single),
-      .tag_rd_double(tag_rd_double),
-      .p1_override(p1_override),
-      .override_row(override_row),
+      .hit(hit),
+      .hit_way(hit_way),
+      .line_way(line_way),
+      .entry(entry),
+      .victim_ok(victim_ok),
+      .victim_way(victim_way),
+      .victim_entry(victim_entry),
+      .walk_op(walk_op),
+      .walk_line(walk_line),
+      .walk_present(walk_present),
+      .double_error(double_error),
+      .tag_error(tag_error),
       .failed_sets(failed_sets),
-      .override_used(override_used),
-      .mask_active(mask_active),
-      .retired(retired),
-      .retiring(retiring),
-      .walk_first(walk_first),
-      .walk_last(walk_last),
       .work_mshrs(work_mshrs),
-      .plru_set(plru_set),
-      .plru_candidates(plru_candidates),
-      .plru_victim(plru_victim),
-      .data_read(data_read),
-      .data_read_row(data_read_row),
-      .wb_read(wb_read),
-      .wb_read_entry(wb_read_entry),
       .mshr_free_count(mshr_free_count),
       .mshr_busy_idx(mshr_busy_idx),
-      .p2_valid(p2_valid),
-      .p2_tag_we(p2_tag_we),
-      .p2_entry_we(p2_entry_we),
-      .p2_set(p2_set),
-      .p2_row(p2_row),
-      .p2_way(p2_way),
-      .p2_entry(p2_entry),
-      .p2_data_we(p2_data_we),
-      .p2_from_staging(p2_from_staging),
-      .p2_word_mask(p2_word_mask),
-      .p2_mcmd(p2_mcmd),
-      .p2_wb(p2_wb),
-      .p2_touch(p2_touch),
-      .p2_rsp_mshr(p2_rsp_mshr),
-      .p2_rsp_from_alloc(p2_rsp_from_alloc),
-      .p2_wb_from_alloc(p2_wb_from_alloc),
-      .p2_wb_entry(p2_wb_entry),
-      .p2_wb_read(p2_wb_read),
-      .p2_fail(p2_fail),
-      .p2_override(p2_override),
-      .p2_line(p2_line),
-      .p2_port(p2_port),
-      .p2_slot(p2_slot),
-      .p2_opcode(p2_opcode),
-      .p2_partial(p2_partial),
       .p2_alloc_mshr(p2_alloc_mshr),
-      .p2_alloc_wb(p2_alloc_wb),
-      .d_rsp_valid(d_rsp_valid),
-      .d_rsp_kind(d_rsp_kind),
-      .d_rsp_error(d_rsp_error),
-      .d_rsp_shared(d_rsp_shared),
-      .d_rsp_line(d_rsp_line),
-      .d_self_wake(d_self_wake),
-      .d_read(d_read),
-      .d_to_wb(d_to_wb),
-      .d_to_stage(d_to_stage),
-      .d_merge(d_merge),
-      .d_base_wb(d_base_wb),
-      .d_blend(d_blend),
-      .d_base_line(d_base_line),
-      .d_data(d_data),
-      .d_strb(d_strb),
-      .p2_walk(p2_walk),
-      .p2_walk_revisit(p2_walk_revisit),
-      .p1_victim_choice(p1_victim_choice),
-      .tag_single_event(tag_single_event),
-      .tag_double_event(tag_double_event)
+      .wb_read(wb_read),
+      .wb_read_entry(wb_read_entry),
+      .n_tag_we(n_tag_we),
+      .n_entry_we(n_entry_we),
+      .n_way(n_way),
+      .n_entry(n_entry),
+      .n_read(n_read),
+      .n_data_we(n_data_we),
+      .n_from_staging(n_from_staging),
+      .n_word_mask(n_word_mask),
+      .n_mcmd(n_mcmd),
+      .n_wb(n_wb),
+      .n_touch(n_touch),
+      .n_rsp_valid(n_rsp_valid),
+      .n_rsp_kind(n_rsp_kind),
+      .n_rsp_error(n_rsp_error),
+      .n_rsp_shared(n_rsp_shared),
+      .n_rsp_mshr(n_rsp_mshr),
+      .n_rsp_from_alloc(n_rsp_from_alloc),
+      .n_rsp_line(n_rsp_line),
+      .n_self_wake(n_self_wake),
+      .n_to_wb(n_to_wb),
+      .n_wb_from_alloc(n_wb_from_alloc),
+      .n_wb_entry(n_wb_entry),
+      .n_to_stage(n_to_stage),
+      .n_merge(n_merge),
+      .n_wb_read(n_wb_read),
+      .n_base_wb(n_base_wb),
+      .n_blend(n_blend),
+      .n_base_line(n_base_line),
+      .n_fail(n_fail),
+      .n_override(n_override),
+      .n_walk_revisit(n_walk_revisit),
+      .p1_victim_choice(p1_victim_choice)
   );
 
+  // Update
   fl2_bank_update u_update (
       .clk(clk),
       .rst_n(rst_n),
       .p0_valid(p0_valid),
       .p0_set(p0_set),
+      .p1_valid(p1_valid),
+      .p1_line(p1_op.line),
+      .p1_port(p1_op.port),
+      .p1_slot(p1_op.slot),
+      .p1_opcode(p1_op.op),
+      .p1_partial(p1_op.partial),
+      .p1_data(p1_data),
+      .p1_strb(p1_strb),
       .data_read(data_read),
       .data_read_row(data_read_row),
       .wb_read(wb_read),
-      .p2_tag_we(p2_tag_we),
-      .p2_entry_we(p2_entry_we),
-      .p2_set(p2_set),
-      .p2_row(p2_row),
-      .p2_way(p2_way),
-      .p2_entry(p2_entry),
-      .p2_data_we(p2_data_we),
-      .p2_from_staging(p2_from_staging),
-      .p2_word_mask(p2_word_mask),
-      .p2_data(d_data),
-      .p2_mcmd(p2_mcmd),
-      .p2_wb(p2_wb),
-      .p2_touch(p2_touch),
-      .p2_rsp_mshr(p2_rsp_mshr),
-      .p2_rsp_from_alloc(p2_rsp_from_alloc),
-      .p2_wb_from_alloc(p2_wb_from_alloc),
-      .p2_wb_entry(p2_wb_entry),
-      .p2_wb_read(p2_wb_read),
-      .p2_fail(p2_fail),
-      .p2_override(p2_override),
+      .cleaned_row(cleaned_row),
+      .single_error(single_error),
+      .double_error(double_error),
+      .n_tag_we(n_tag_we),
+      .n_entry_we(n_entry_we),
+      .n_way(n_way),
+      .n_entry(n_entry),
+      .n_read(n_read),
+      .n_data_we(n_data_we),
+      .n_from_staging(n_from_staging),
+      .n_word_mask(n_word_mask),
+      .n_mcmd(n_mcmd),
+      .n_wb(n_wb),
+      .n_touch(n_touch),
+      .n_rsp_valid(n_rsp_valid),
+      .n_rsp_kind(n_rsp_kind),
+      .n_rsp_error(n_rsp_error),
+      .n_rsp_shared(n_rsp_shared),
+      .n_rsp_mshr(n_rsp_mshr),
+      .n_rsp_from_alloc(n_rsp_from_alloc),
+      .n_rsp_line(n_rsp_line),
+      .n_self_wake(n_self_wake),
+      .n_to_wb(n_to_wb),
+      .n_wb_from_alloc(n_wb_from_alloc),
+      .n_wb_entry(n_wb_entry),
+      .n_to_stage(n_to_stage),
+      .n_merge(n_merge),
+      .n_wb_read(n_wb_read),
+      .n_base_wb(n_base_wb),
+      .n_blend(n_blend),
+      .n_base_line(n_base_line),
+      .n_fail(n_fail),
+      .n_override(n_override),
+      .n_walk_revisit(n_walk_revisit),
+      .walk_op(walk_op),
       .override_used(override_used),
       .p1_override(p1_override),
       .override_row(override_row),
@@ -258,8 +341,35 @@ module fl2_bank_resolve
       .mshr_cmd(mshr_cmd),
       .wb_alloc(wb_alloc),
       .wb_merge_pending(wb_merge_pending),
+      .p2_valid(p2_valid),
+      .p2_line(p2_line),
+      .p2_port(p2_port),
+      .p2_slot(p2_slot),
+      .p2_opcode(p2_opcode),
+      .p2_partial(p2_partial),
+      .p2_alloc_mshr(p2_alloc_mshr),
+      .p2_alloc_wb(p2_alloc_wb),
+      .d_rsp_valid(d_rsp_valid),
+      .d_rsp_kind(d_rsp_kind),
+      .d_rsp_error(d_rsp_error),
+      .d_rsp_shared(d_rsp_shared),
       .d_rsp_mshr(d_rsp_mshr),
-      .d_wb_entry(d_wb_entry)
+      .d_rsp_line(d_rsp_line),
+      .d_self_wake(d_self_wake),
+      .d_read(d_read),
+      .d_to_wb(d_to_wb),
+      .d_wb_entry(d_wb_entry),
+      .d_to_stage(d_to_stage),
+      .d_merge(d_merge),
+      .d_base_wb(d_base_wb),
+      .d_blend(d_blend),
+      .d_base_line(d_base_line),
+      .d_data(d_data),
+      .d_strb(d_strb),
+      .p2_walk(p2_walk),
+      .p2_walk_revisit(p2_walk_revisit),
+      .tag_single_event(tag_single_event),
+      .tag_double_event(tag_double_event)
   );
 
 endmodule

@@ -205,6 +205,23 @@ module fl2_mshr_entries
     end
   end
 
+  // Round-robin pick: the lowest request at or above the pointer, else the lowest of all.
+  // Masking the requests instead of rotating them keeps the pick two priority encoders
+  // deep, which matters on the pass offer that the arbiter waits for.
+  function automatic mshr_idx_t round_robin(logic [NUM_MSHRS-1:0] requests, mshr_idx_t pointer);
+    logic [NUM_MSHRS-1:0] upper;
+    mshr_idx_t lowest_upper;
+    mshr_idx_t lowest;
+    upper = requests & ({NUM_MSHRS{1'b1}} << pointer);
+    lowest_upper = '0;
+    lowest = '0;
+    for (int m = int'(NUM_MSHRS) - 1; m >= 0; m--) begin
+      if (upper[m]) lowest_upper = mshr_idx_t'(m);
+      if (requests[m]) lowest = mshr_idx_t'(m);
+    end
+    return (upper != '0) ? lowest_upper : lowest;
+  endfunction
+
   // Internal pass candidate
   logic [NUM_MSHRS-1:0] plain_ready;
   mshr_idx_t plain_idx;
@@ -212,19 +229,8 @@ module fl2_mshr_entries
   mshr_idx_t pass_pointer;
 
   assign plain_ready = ready & ~needs_stage & ~set_blocked;
-
-  always_comb begin
-    plain_any = 1'b0;
-    plain_idx = '0;
-    for (int unsigned k = 0; k < NUM_MSHRS; k++) begin
-      mshr_idx_t m;
-      m = pass_pointer + mshr_idx_t'(k);
-      if (plain_ready[m] && !plain_any) begin
-        plain_any = 1'b1;
-        plain_idx = m;
-      end
-    end
-  end
+  assign plain_any   = plain_ready != '0;
+  assign plain_idx   = round_robin(plain_ready, pass_pointer);
 
   logic merge_offer;
   logic loaded_offer;
@@ -294,19 +300,8 @@ module fl2_mshr_entries
   mshr_idx_t load_idx;
 
   assign load_ready = ready & needs_stage;
-
-  always_comb begin
-    load_any = 1'b0;
-    load_idx = '0;
-    for (int unsigned k = 0; k < NUM_MSHRS; k++) begin
-      mshr_idx_t m;
-      m = pass_pointer + mshr_idx_t'(k);
-      if (load_ready[m] && !load_any) begin
-        load_any = 1'b1;
-        load_idx = m;
-      end
-    end
-  end
+  assign load_any = load_ready != '0;
+  assign load_idx = round_robin(load_ready, pass_pointer);
 
   assign load_request = load_any;
   assign load_mshr = load_idx;
@@ -400,20 +395,13 @@ module fl2_mshr_entries
   logic ar_load;
 
   always_comb begin
-    ar_any  = 1'b0;
-    ar_pick = '0;
     for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
       ar_want[m] = state[m] == M_ACTIVE && ar_needed[m] && !ar_hold[m];
     end
-    for (int unsigned k = 0; k < NUM_MSHRS; k++) begin
-      mshr_idx_t m;
-      m = ar_pointer + mshr_idx_t'(k);
-      if (ar_want[m] && !ar_any) begin
-        ar_any  = 1'b1;
-        ar_pick = m;
-      end
-    end
   end
+
+  assign ar_any  = ar_want != '0;
+  assign ar_pick = round_robin(ar_want, ar_pointer);
 
   assign ar_load = ar_any && (!ar_valid || ar_ready);
 

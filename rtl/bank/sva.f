@@ -1,6 +1,7 @@
 // bank assertion checkers, bound from the testbench
 fl2_bank_sva.sv
 fl2_bank_arb_sva.sv
+fl2_bank_match_sva.sv
 fl2_bank_decide_sva.sv
 fl2_bank_update_sva.sv
 fl2_mshr_sva.sv

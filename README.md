@@ -97,8 +97,8 @@ SG13G2 PDK under `$PDK_ROOT`.
 | commit stall, bank unit test (`commit_victim`) | at most 16 cycles | 2 cycles | `make -C dv/unit/bank test` |
 | retirement walk of one way in one bank under random traffic, bank unit test (`retire_walk`), large build | none for one bank (2,000 cycles for the whole block under use case 1 traffic) | 535 to 539 cycles | `make -C dv/unit/bank test` |
 | streaming misses, large build | none stated | 25 lines per 100 cycles, memory R channel busy 100% | `make perf-stream` |
-| worst setup slack, large build, slow corner, 12.5 ns | at least 0 ns | -4.71 ns (not met) | `make synth` |
-| cells, flops, SRAM macros, area (large build) | none stated | 612,838 cells, 95,929 flops, 120 macros, 24.0 mm2 | `make synth` |
+| worst setup slack, large build, slow corner, 12.5 ns | at least 0 ns | -0.294 ns, 57 failing endpoints (not met, commit `fa70b5a`) | `make synth` |
+| cells, flops, SRAM macros, area (large build) | none stated | 615,202 cells, 95,737 flops, 120 macros, 23.99 mm2 (commit `fa70b5a`) | `make synth` |
 
 ## Soak result
 
@@ -159,7 +159,7 @@ but do not fail it. The other known issues are:
 | way walker on a line that transactions keep busy | a visit that finds its way held is repeated but never waits in line like a request, so a line that is held again at every repeat could delay the end of a walk without bound (found by reasoning, no test) |
 | scrubber, error log, lost-line list, correction write-back, refetch of a clean line after a data double-bit error (answered SLVERR today) | not built yet |
 | sticky unsupported-request status and its interrupt bit | not built yet, the ingress answers SLVERR but does not report it |
-| timing | `make synth` reports -4.71 ns worst setup slack at 80 MHz on the slow corner. Every failing path starts in the bank: the tag RAM output through the syndrome check, directory decision and victim choice into the write-back buffer, the data RAM enable and the P2 registers, and the MSHR pass offer into the P0 grant. The pipelining planned for them is listed in `syn/README.rst`. |
+| timing | `make synth` reports -0.294 ns worst setup slack at 80 MHz on the slow corner for commit `fa70b5a` (57 failing endpoints, -4.645 ns before the pipelining). Every failing path runs from the P1 and P2 registers through the MSHR pass choice and the arbiter into the corrected-row flag of P1, the tag RAM address and the ingress. Commit `5e1b840` shortens the pass choice, and its `make synth` run had not finished when this was written. `syn/README.rst` lists the figures and the changes. |
 | a data double-bit error in an L2-dirty line found by an eviction or a clean | the line is written to memory as read, without an error, because the lost-line list is not built (found by reading the write-back path, no test yet) |
 | wake-up of a miss waiting for a way | such a miss is woken by any release in its set, except while its port has another request waiting on the same MSHR for that MSHR's line (a line waiter, a merged reader or a WriteNoSnoop being prepared); it then waits for that MSHR to end, which can be a whole memory read longer (found by the bank unit random tests) |
 | mutation testing | `make mutants` fails: of the 30 mutants in `dv/mutants/mutants.tsv`, 19 are killed, 3 are proved equivalent, 2 are waived as equivalent, and 6 survive (m17, m18, m20, m24, m27, m28), so it is not in CI yet; the tests each survivor needs are listed in `dv/mutants/README.rst` |
