@@ -267,6 +267,8 @@ Tag errors
 
 Tag compare runs on the raw bits in parallel with the syndrome check, and
 the check only acts at the P2 registers, so the decision never waits for it.
+The one exception is a set/way visit of the way walker, which takes the named
+way from the corrected row and so puts the corrector on its P1 path.
 When the check finds a single-bit error in a non-retired way, the operation's
 data access is cancelled, the corrected row is written back at P2, and the
 operation is run again from the corrected row, which the bank holds in a
