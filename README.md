@@ -97,8 +97,8 @@ SG13G2 PDK under `$PDK_ROOT`.
 | commit stall, bank unit test (`commit_victim`) | at most 16 cycles | 2 cycles | `make -C dv/unit/bank test` |
 | retirement walk of one way in one bank under random traffic, bank unit test (`retire_walk`), large build | none for one bank (2,000 cycles for the whole block under use case 1 traffic) | 535 to 539 cycles | `make -C dv/unit/bank test` |
 | streaming misses, large build | none stated | 25 lines per 100 cycles, memory R channel busy 100% | `make perf-stream` |
-| worst setup slack, large build, slow corner, 12.5 ns | at least 0 ns | -0.294 ns, 57 failing endpoints (not met, commit `fa70b5a`) | `make synth` |
-| cells, flops, SRAM macros, area (large build) | none stated | 615,202 cells, 95,737 flops, 120 macros, 23.99 mm2 (commit `fa70b5a`) | `make synth` |
+| worst setup slack, large build, slow corner, 12.5 ns | at least 0 ns | -0.062 ns, 10 failing endpoints (not met, commit `5e1b840`, before the way walker) | `make synth` |
+| cells, flops, SRAM macros, area (large build) | none stated | 615,253 cells, 95,737 flops, 120 macros, 23.96 mm2 (commit `5e1b840`) | `make synth` |
 
 ## Soak result
 
@@ -159,7 +159,7 @@ but do not fail it. The other known issues are:
 | way walker on a line that transactions keep busy | a visit that finds its way held is repeated but never waits in line like a request, so a line that is held again at every repeat could delay the end of a walk without bound (found by reasoning, no test) |
 | scrubber, error log, lost-line list, correction write-back, refetch of a clean line after a data double-bit error (answered SLVERR today) | not built yet |
 | sticky unsupported-request status and its interrupt bit | not built yet, the ingress answers SLVERR but does not report it |
-| timing | `make synth` reports -0.294 ns worst setup slack at 80 MHz on the slow corner for commit `fa70b5a` (57 failing endpoints, -4.645 ns before the pipelining). Every failing path runs from the P1 and P2 registers through the MSHR pass choice and the arbiter into the corrected-row flag of P1, the tag RAM address and the ingress. Commit `5e1b840` shortens the pass choice, and its `make synth` run had not finished when this was written. `syn/README.rst` lists the figures and the changes. |
+| timing | `make synth` reports -0.062 ns worst setup slack at 80 MHz on the slow corner for commit `5e1b840` (10 failing endpoints, -4.645 ns before the pipelining). The failing path runs from the tag RAM output through the tag compare, the directory decision and the P1 decision tree into the write-back allocation register of P2. The RTL with the way walker, whose set/way visits read the corrected tag row in P1, has not been synthesized. `syn/README.rst` lists the figures and the changes. |
 | a data double-bit error in an L2-dirty line found by an eviction or a clean | the line is written to memory as read, without an error, because the lost-line list is not built (found by reading the write-back path, no test yet) |
 | wake-up of a miss waiting for a way | such a miss is woken by any release in its set, except while its port has another request waiting on the same MSHR for that MSHR's line (a line waiter, a merged reader or a WriteNoSnoop being prepared); it then waits for that MSHR to end, which can be a whole memory read longer (found by the bank unit random tests) |
 | mutation testing | `make mutants` fails: of the 30 mutants in `dv/mutants/mutants.tsv`, 19 are killed, 3 are proved equivalent, 2 are waived as equivalent, and 6 survive (m17, m18, m20, m24, m27, m28), so it is not in CI yet; the tests each survivor needs are listed in `dv/mutants/README.rst` |
