@@ -638,13 +638,9 @@ module fl2_bank
       .entries(cfg.lost)
   );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      p1_lost <= 1'b0;
-    end else begin
-      p1_lost <= lost_hit || wb_failed_hit;
-    end
-  end
+  // The lost-line and failed write-back checks run in P1 on the P1 line, beside the MSHR
+  // lookup
+  assign p1_lost = lost_hit || wb_failed_hit;
 
   // Error reports
   tag_t read_tag;

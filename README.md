@@ -104,8 +104,8 @@ SG13G2 PDK under `$PDK_ROOT`.
 | commit stall, bank unit test (`commit_victim`) | at most 16 cycles | 2 cycles | `make -C dv/unit/bank test` |
 | retirement walk of one way in one bank under random traffic, bank unit test (`retire_walk`), large build | none for one bank (2,000 cycles for the whole block under use case 1 traffic) | 535 to 539 cycles | `make -C dv/unit/bank test` |
 | streaming misses, large build | none stated | 25 lines per 100 cycles, memory R channel busy 100% | `make perf-stream` |
-| worst setup slack, large build, slow corner, 12.5 ns | at least 0 ns | -4.71 ns (not met) | `make synth` |
-| cells, flops, SRAM macros, area (large build) | none stated | 612,838 cells, 95,929 flops, 120 macros, 24.0 mm2 | `make synth` |
+| worst setup slack, large build, slow corner, 12.5 ns | at least 0 ns | -0.062 ns, 10 failing endpoints (not met, commit `5e1b840`, before the way walker) | `make synth` |
+| cells, flops, SRAM macros, area (large build) | none stated | 615,253 cells, 95,737 flops, 120 macros, 23.96 mm2 (commit `5e1b840`) | `make synth` |
 
 ## Soak result
 
@@ -164,7 +164,7 @@ but do not fail it. The other known issues are:
 | retirement time and bandwidth loss under use case 1 traffic | not measured, the top-level retirement tests are not written yet |
 | way walker on a line that transactions keep busy | a visit that finds its way held is repeated but never waits in line like a request, so a line that is held again at every repeat could delay the end of a walk without bound (found by reasoning, no test) |
 | refetch of a clean line after a data double-bit error | not built yet, such a read or partial write is answered SLVERR |
-| timing | `make synth` reports -4.71 ns worst setup slack at 80 MHz on the slow corner. Every failing path starts in the bank: the tag RAM output through the syndrome check, directory decision and victim choice into the write-back buffer, the data RAM enable and the P2 registers, and the MSHR pass offer into the P0 grant. The pipelining planned for them is listed in `syn/README.rst`. |
+| timing | `make synth` reports -0.062 ns worst setup slack at 80 MHz on the slow corner for commit `5e1b840` (10 failing endpoints, -4.645 ns before the pipelining). The failing path runs from the tag RAM output through the tag compare, the directory decision and the P1 decision tree into the write-back allocation register of P2. The RTL with the way walker, whose set/way visits read the corrected tag row in P1, has not been synthesized. `syn/README.rst` lists the figures and the changes. |
 | wake-up of a miss waiting for a way | such a miss is woken by any release in its set, except while its port has another request waiting on the same MSHR for that MSHR's line (a line waiter, a merged reader or a WriteNoSnoop being prepared); it then waits for that MSHR to end, which can be a whole memory read longer (found by the bank unit random tests) |
 | mutation testing | `make mutants` fails: of the 30 mutants in `dv/mutants/mutants.tsv`, 19 are killed, 3 are proved equivalent, 2 are waived as equivalent, and 6 survive (m17, m18, m20, m24, m27, m28), so it is not in CI yet; the tests each survivor needs are listed in `dv/mutants/README.rst` |
 | reconfiguration tests | the tests in `dv/tests/reconfig` were written from the specification; the commit tests other than the stall measurement passed on the large build, `test_fill_error_ways` also on the small one, and the retirement, walker and maintenance tests have not been run against the walker RTL (see `dv/known_issues.txt`) |
