@@ -643,8 +643,8 @@ a snoop answer, a WriteBack, an Evict or a request that an L1 may only send
 from Invalid takes it away. The L2 entry of the line is mirrored from the tag
 RAM write port. The checker runs in every top-level test, and in the proofs
 and the walk next to the harness properties. Its progress rule only asks for a
-completion at least every 1,000 cycles while requests are outstanding, which
-suits the 20 to 60 cycle memory of the testbench. The data and memory
+completion at least every 4,000 cycles while requests are outstanding, which
+leaves room for the tests that hold memory reads for 1,500 cycles on purpose. The data and memory
 properties have no port-level twin, because an L1 store is silent and only
 the harness sees it.
 

@@ -9,7 +9,8 @@
 module fl2_coherence_sva
   import fl2_pkg::*;
 #(
-    parameter int unsigned PROGRESS_LIMIT = 1000
+    // Tests that hold memory reads on purpose keep them for up to 1,500 cycles
+    parameter int unsigned PROGRESS_LIMIT = 4000
 ) (
     input logic clk,
     input logic rst_n,

@@ -140,7 +140,7 @@ is checked by every task, and the bound checker `fl2_coherence_sva` is checked w
 | data held and read | `data_held`, `data_read` | none | steps 0 to 21 only | pass |
 | memory written only with a newer value | `memory_newer` | none | steps 0 to 21 only | pass |
 | memory current when nothing is dirty | `memory_current` | none | steps 0 to 21 only | pass |
-| progress within 128 cycles | `progress` | `sva_progress` (1,000 cycles, simulation only) | not reached, the depth is below the bound | pass, longest request 78 cycles |
+| progress within 128 cycles | `progress` | `sva_progress` (4,000 cycles, simulation only) | not reached, the depth is below the bound | pass, longest request 78 cycles |
 
 The `prove` and `deep` runs were made on a shared machine at a load of about 20 on 8 cores,
 with the harness as first committed and the RTL before the MSHR was split into
