@@ -803,6 +803,91 @@ module fl2_tb_bank;
     clean_behind_write_back(line_at(12'h1D3, 39), line_at(12'h1D4, 39), 12, OP_CLEAN_INVALID);
   endtask
 
+  // An Evict that reaches the bank while its line is the victim of another miss must still
+  // take the core out of the holders, which the back-invalidation alone would not show
+  task automatic test_evict_victim_holder();
+    way_mask_t [NUM_CORES-1:0] masks;
+    line_addr_t victim;
+    line_addr_t miss;
+    tag_entry_t entry;
+    int id;
+    int read;
+    int evict;
+    int unsigned way;
+    way = 6;
+    victim = line_at(12'h1E1, 41);
+    miss = line_at(12'h1E2, 41);
+    masks = all_ways();
+    masks[0] = one_way(way);
+    commit(masks);
+    run(0, OP_READ_SHARED, victim, id);
+    run(1, OP_READ_SHARED, victim, id);
+    entry = model.tag_entry(victim);
+    expect_true(entry.holders[0] && entry.holders[1], "both cores should hold the victim");
+
+    // Hold the back-invalidation of core 1 while its Evict goes in
+    model.snoop_delay_min[1] = 80;
+    model.snoop_delay_max[1] = 80;
+    read = model.issue(0, OP_READ_SHARED, miss);
+    wait_snoop(1, victim);
+    evict = model.issue(1, OP_EVICT, victim);
+    wait_done(evict, 60);
+    expect_true(model.requests[read].phase != REQ_DONE && model.find_way(victim) == int'(way),
+                "Evict did not meet the eviction of its line");
+    entry = model.tag_entry(victim);
+    expect_true(!entry.holders[1], "Evict of a victim line left the core among the holders");
+    expect_true(entry.holders[0], "Evict of core 1 removed core 0 from the holders");
+
+    model.snoop_delay_min[1] = 0;
+    model.snoop_delay_max[1] = 12;
+    wait_done(read);
+    drain();
+    expect_true(model.find_way(victim) < 0, "victim still in the L2");
+    commit(all_ways());
+  endtask
+
+  // A double-bit error in an L2-dirty line fails every read of it, and the line stays
+  task automatic test_data_double_error();
+    line_addr_t line;
+    int id;
+    int read;
+    int way;
+    int unsigned row;
+    int unsigned first_bit;
+    int unsigned second_bit;
+    line = line_at(12'h1F1, 43);
+    run(0, OP_READ_UNIQUE, line, id);
+    run_store(0, line);
+    run_write_back(0, line, OP_WRITE_BACK, id);
+    way = model.find_way(line);
+    expect_true(way >= 0 && model.tag_entry(line).dirty, "WriteBack did not leave the line L2-dirty");
+    if (way < 0) return;
+
+    // Two bits of word 3
+    row = model.line_set(line) * NUM_WAYS + way;
+    first_bit = 3 * WORD_W + 5;
+    second_bit = 3 * WORD_W + 41;
+    @(negedge clk);
+    fl2_sram_backdoor_pkg::bd_flip(model.data_path, row, first_bit);
+    fl2_sram_backdoor_pkg::bd_flip(model.data_path, row, second_bit);
+
+    for (int unsigned attempt = 0; attempt < 2; attempt++) begin
+      read = model.issue(other(0, attempt), OP_READ_SHARED, line);
+      model.may_fail[read] = 1'b1;
+      wait_done(read);
+      expect_true(model.requests[read].error, $sformatf(
+                  "read %0d of a line with a double-bit data error not answered SLVERR", attempt));
+    end
+    expect_true(model.find_way(line) == way, "line with a double-bit data error left the L2");
+
+    // Repair the word so the closing array check sees good codes
+    @(negedge clk);
+    fl2_sram_backdoor_pkg::bd_flip(model.data_path, row, first_bit);
+    fl2_sram_backdoor_pkg::bd_flip(model.data_path, row, second_bit);
+    run(1, OP_READ_SHARED, line, id);
+    expect_true(!model.requests[id].error, "read after the repair answered SLVERR");
+  endtask
+
   task automatic test_clean_owner();
     line_addr_t line;
     int id;
@@ -1246,6 +1331,8 @@ module fl2_tb_bank;
       "commit_victim": test_commit_victim();
       "clean_shared_owner": test_clean_shared_owner();
       "way_wait": test_way_wait();
+      "evict_victim_holder": test_evict_victim_holder();
+      "data_double_error": test_data_double_error();
       "throughput": test_throughput();
       "random": test_random();
       "random_narrow": test_random_narrow();
