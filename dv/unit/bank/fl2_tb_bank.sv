@@ -888,6 +888,69 @@ module fl2_tb_bank;
     expect_true(!model.requests[id].error, "read after the repair answered SLVERR");
   endtask
 
+  // The owner keeps the line UniqueClean after a CleanShared snoop and writes it back three
+  // times before its snoop data has all arrived. The snoop data is older than every one of
+  // those writes, so the L2 must keep the bytes of all three over it.
+  task automatic owner_write_clean(line_addr_t line, line_strb_t strb, output int id);
+    l1_line_t entry;
+    model.store(0, line, model.rng.line(), strb);
+    entry = model.l1_line(0, line);
+    id = model.issue(0, OP_WRITE_CLEAN, line, strb, entry.data);
+  endtask
+
+  task automatic test_merge_before_snoop_data();
+    line_addr_t line;
+    tag_entry_t entry;
+    line_strb_t strobes[3];
+    int writes[3];
+    int id;
+    int clean;
+    int unsigned waited;
+    line = line_at(12'h1A5, 45);
+    // Words 0 and 1, words 4 and 5, then bytes 2 to 4 of word 6
+    strobes[0] = 64'h0000_0000_0000_FFFF;
+    strobes[1] = 64'h0000_FFFF_0000_0000;
+    strobes[2] = 64'h001C_0000_0000_0000;
+    model.clean_keep_unique_pct = 100;
+
+    run(0, OP_READ_UNIQUE, line, id);
+    run_store(0, line);
+
+    // Only the first beat of the snoop data goes until the writes are in
+    model.cd_gap_pct = 100;
+    clean = model.issue(1, OP_CLEAN_SHARED, line);
+    waited = 0;
+    while (model.l1_state(0, line) != L1_UC && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    expect_true(model.l1_state(0, line) == L1_UC, "owner did not keep the line UniqueClean");
+
+    for (int index = 0; index < 3; index++) begin
+      owner_write_clean(line, strobes[index], writes[index]);
+      if (index < 2) wait_done(writes[index], 300);
+    end
+    cycles(20);
+    expect_true(model.requests[clean].phase != REQ_DONE && model.cd_out_data[0].size() > 0,
+                "snoop data arrived before the writes merged");
+    model.cd_gap_pct = 20;
+    wait_done(writes[2]);
+    wait_done(clean);
+    drain();
+    model.clean_keep_unique_pct = 50;
+
+    entry = model.tag_entry(line);
+    expect_true(entry.valid && entry.owner_valid && entry.owner == 0,
+                "core 0 should still own the line");
+    expect_true(model.read_data_row(model.line_set(line), model.find_way(line)) ==
+                    model.shadow_value(line),
+                $sformatf("the L2 lost bytes merged before the snoop data: %s",
+                          first_difference(model.shadow_value(line),
+                                           model.read_data_row(model.line_set(line),
+                                                               model.find_way(line)))));
+    run(1, OP_READ_SHARED, line, id);
+  endtask
+
   task automatic test_clean_owner();
     line_addr_t line;
     int id;
@@ -1333,6 +1396,7 @@ module fl2_tb_bank;
       "way_wait": test_way_wait();
       "evict_victim_holder": test_evict_victim_holder();
       "data_double_error": test_data_double_error();
+      "merge_before_snoop_data": test_merge_before_snoop_data();
       "throughput": test_throughput();
       "random": test_random();
       "random_narrow": test_random_narrow();
