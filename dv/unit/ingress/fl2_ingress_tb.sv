@@ -278,6 +278,7 @@ module fl2_ingress_tb;
   int unsigned ar_fire_cycle[int unsigned];
   int unsigned first_beat_cycle[int unsigned];
   int unsigned ac_cycle[line_addr_t];
+  int unsigned ac_count[line_addr_t];
   int unsigned rack_cycle[line_addr_t];
   int unsigned wack_cycle[line_addr_t];
   int unsigned serial = 0;
@@ -523,6 +524,7 @@ module fl2_ingress_tb;
         if (ace.acaddr[OFFSET_W-1:0] != '0 || ace.acprot != 3'b000) fail("AC not line aligned");
         seen_version[line] = u_bank.current_version(line);
         ac_cycle[line] = cycle;
+        ac_count[line] = ac_count.exists(line) ? ac_count[line] + 1 : 1;
         s.line = line;
         s.due = cycle + 1 + $urandom_range(cr_delay);
         s.data = $urandom_range(99) < cd_percent;
@@ -982,6 +984,71 @@ module fl2_ingress_tb;
     wack_delay = 0;
   endtask
 
+  // Two held snoops queue together in entries that were freed and reused while the older
+  // one sat withdrawn. The order between them must follow their arrival, not the entries'
+  // earlier occupants, and no snoop may go out twice.
+  task automatic test_reused_entry();
+    line_addr_t first_free;
+    line_addr_t second_free;
+    line_addr_t issued;
+    line_addr_t read_held;
+    line_addr_t write_held;
+    int unsigned injected;
+    line_addr_t snooped[5];
+    first_free = addr_line(pool_addr(READ_BASE, 10));
+    second_free = addr_line(pool_addr(READ_BASE, 11));
+    issued = addr_line(pool_addr(READ_BASE, 12));
+    read_held = addr_line(pool_addr(READ_BASE, 13));
+    write_held = addr_line(pool_addr(WRITE_BASE, 3));
+
+    // Hold one line with an R burst and one with a B
+    rready_percent = 0;
+    bready_percent = 0;
+    issue_read(new_read(pool_addr(READ_BASE, 13), 4'b0001, 2'b01, 8'd3, 3'd4, BURST_INCR, 2'b00,
+                        4'h3));
+    issue_write(new_write(
+                pool_addr(WRITE_BASE, 3), 3'b000, 2'b00, 8'd3, 3'd4, BURST_INCR, 2'b00, 4'h4), 100);
+    while (!rd_window.exists(read_held) || !wr_window.exists(write_held)) @(posedge clk);
+
+    // Two free-line snoops fill entries 0 and 1, then the held read line queues behind them
+    acready_percent = 0;
+    u_bank.inject(first_free, ACSNOOP_CLEAN_INVALID, -1);
+    u_bank.inject(second_free, ACSNOOP_CLEAN_INVALID, -1);
+    wait_cycles(20);
+    u_bank.inject(read_held, ACSNOOP_CLEAN_INVALID, -1);
+    wait_cycles(20);
+    acready_percent = 100;
+    while (!ac_cycle.exists(first_free) || !ac_cycle.exists(second_free)) @(posedge clk);
+    wait_cycles(30);
+
+    // Entry 0 goes out and waits for the bank to take its CR, entry 1 takes the held write line
+    u_bank.cr_ready_percent = 0;
+    u_bank.inject(issued, ACSNOOP_CLEAN_INVALID, -1);
+    while (!ac_cycle.exists(issued)) @(posedge clk);
+    injected = cycle;
+    u_bank.inject(write_held, ACSNOOP_CLEAN_INVALID, -1);
+    wait_cycles(60);
+    if (ac_cycle.exists(read_held) || ac_cycle.exists(write_held))
+      fail("snoop to a held line went out during the hold");
+
+    // Release the read line first, so its snoop is the one free to go
+    u_bank.cr_ready_percent = 100;
+    rready_percent = 100;
+    while (!ac_cycle.exists(read_held) && cycle - injected < 2000) @(posedge clk);
+    bready_percent = 100;
+    wait_quiet("reused entry");
+    snooped = '{first_free, second_free, issued, read_held, write_held};
+    foreach (snooped[index]) begin
+      if (!ac_count.exists(snooped[index]) || ac_count[snooped[index]] != 1)
+        fail($sformatf("line %0h sent on AC %0d times for one snoop", snooped[index],
+                       ac_count.exists(snooped[index]) ? ac_count[snooped[index]] : 0));
+    end
+    if (!ac_cycle.exists(read_held) || !ac_cycle.exists(write_held))
+      fail("snoop to a held line never went out");
+    else if (ac_cycle[read_held] >= ac_cycle[write_held])
+      fail("snoop to the write line went out while its B was held");
+  endtask
+
   // write_pending reports a WriteBack that has not reached the bank
   task automatic test_write_pending();
     line_addr_t line;
@@ -1185,6 +1252,8 @@ module fl2_ingress_tb;
     test_discard_replay();
     $display("fl2_ingress_tb: cycle %0d: holds", cycle);
     test_holds();
+    $display("fl2_ingress_tb: cycle %0d: reused entry", cycle);
+    test_reused_entry();
     $display("fl2_ingress_tb: cycle %0d: write pending", cycle);
     test_write_pending();
     $display("fl2_ingress_tb: cycle %0d: same line", cycle);
