@@ -8,7 +8,9 @@ IDS := $(shell awk -F'\t' '/^m[0-9]/ {print $$1}' mutants.tsv)
 
 .PHONY: mutants mutants-all equiv $(IDS)
 
+# Proofs first, because a row marked equivalent is not run
 mutants:
+	$(PYTHON) run.py --prove --jobs $(JOBS) --timeout $(TIMEOUT)
 	$(PYTHON) run.py --jobs $(JOBS) --timeout $(TIMEOUT)
 
 mutants-all:

@@ -125,11 +125,15 @@ def run_mutant(row, timeout, keep):
 
 
 def prove_mutant(row, timeout, keep):
-    """Run the mutant's eqy script with the clean tree as gold and the mutated one as gate."""
+    """Run the mutant's eqy or Yosys script with the clean tree as gold and the mutated one as gate."""
     start = time.monotonic()
     script = HERE / "equiv" / f"{row['id']}.eqy"
+    command = ["eqy", "-f", "-d", "work", str(script)]
     if not script.exists():
-        return "no eqy script", 0, str(script.relative_to(ROOT))
+        script = HERE / "equiv" / f"{row['id']}.ys"
+        command = ["yosys", "-q", "-l", "yosys.log", "-s", str(script)]
+    if not script.exists():
+        return "no proof script", 0, f"dv/mutants/equiv/{row['id']}.eqy"
     folder = WORK / f"{row['id']}-eqy"
     shutil.rmtree(folder, ignore_errors=True)
     folder.mkdir(parents=True)
@@ -140,8 +144,7 @@ def prove_mutant(row, timeout, keep):
     shutil.copytree(ROOT / "rtl", folder / "gold" / "rtl")
     shutil.copytree(ROOT / "dv" / "models", folder / "gold" / "dv" / "models")
     with open(WORK / f"{row['id']}-eqy.log", "w") as log:
-        status = run_logged(["eqy", "-f", "-d", "work", str(script)], log, start + timeout,
-                            cwd=folder)
+        status = run_logged(command, log, start + timeout, cwd=folder)
     result = {None: "time-out", 0: "equivalent"}.get(status, "not proved")
     if not keep:
         shutil.rmtree(folder, ignore_errors=True)
@@ -153,7 +156,7 @@ def main():
     parser.add_argument("ids", nargs="*", help="mutant ids, default every active row")
     parser.add_argument("--all", action="store_true", help="also run rows not active in CI")
     parser.add_argument("--prove", action="store_true",
-                        help="run the eqy scripts in equiv/ instead of the tests")
+                        help="run the proof scripts in equiv/ instead of the tests")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds per mutant")
     parser.add_argument("--keep", action="store_true", help="keep the mutated copies")
@@ -167,7 +170,8 @@ def main():
             sys.exit(f"unknown mutant ids: {' '.join(sorted(unknown))}")
         selected = [row for row in rows if row["id"] in args.ids]
     elif args.prove:
-        selected = [row for row in rows if (HERE / "equiv" / f"{row['id']}.eqy").exists()]
+        selected = [row for row in rows if (HERE / "equiv" / f"{row['id']}.eqy").exists()
+                    or (HERE / "equiv" / f"{row['id']}.ys").exists()]
     else:
         selected = [row for row in rows if (args.all or row["active"] == "yes")
                     and not row["waiver"].startswith("equivalent")]
