@@ -860,7 +860,8 @@ module fl2_tb_bank;
     run_store(0, line);
     run_write_back(0, line, OP_WRITE_BACK, id);
     way = model.find_way(line);
-    expect_true(way >= 0 && model.tag_entry(line).dirty, "WriteBack did not leave the line L2-dirty");
+    expect_true(way >= 0 && model.tag_entry(line).dirty,
+                "WriteBack did not leave the line L2-dirty");
     if (way < 0) return;
 
     // Two bits of word 3
@@ -888,9 +889,7 @@ module fl2_tb_bank;
     expect_true(!model.requests[id].error, "read after the repair answered SLVERR");
   endtask
 
-  // The owner keeps the line UniqueClean after a CleanShared snoop and writes it back three
-  // times before its snoop data has all arrived. The snoop data is older than every one of
-  // those writes, so the L2 must keep the bytes of all three over it.
+  // Store and WriteClean by core 0
   task automatic owner_write_clean(line_addr_t line, line_strb_t strb, output int id);
     l1_line_t entry;
     model.store(0, line, model.rng.line(), strb);
@@ -898,11 +897,15 @@ module fl2_tb_bank;
     id = model.issue(0, OP_WRITE_CLEAN, line, strb, entry.data);
   endtask
 
+  // The owner keeps the line UniqueClean after a CleanShared snoop and writes it back three
+  // times before its snoop data has all arrived. The snoop data is older than every one of
+  // those writes, so the L2 must keep the bytes of all three over it.
   task automatic test_merge_before_snoop_data();
     line_addr_t line;
     tag_entry_t entry;
     line_strb_t strobes[3];
     int writes[3];
+    line_data_t stored;
     int id;
     int clean;
     int unsigned waited;
@@ -942,12 +945,13 @@ module fl2_tb_bank;
     entry = model.tag_entry(line);
     expect_true(entry.valid && entry.owner_valid && entry.owner == 0,
                 "core 0 should still own the line");
-    expect_true(model.read_data_row(model.line_set(line), model.find_way(line)) ==
-                    model.shadow_value(line),
-                $sformatf("the L2 lost bytes merged before the snoop data: %s",
-                          first_difference(model.shadow_value(line),
-                                           model.read_data_row(model.line_set(line),
-                                                               model.find_way(line)))));
+    stored = model.read_data_row(model.line_set(line), model.find_way(line));
+    expect_true(stored == model.shadow_value(line), $sformatf(
+                "the L2 lost bytes merged before the snoop data: %s",
+                first_difference(
+                    model.shadow_value(line), stored
+                )
+                ));
     run(1, OP_READ_SHARED, line, id);
   endtask
 

@@ -1004,8 +1004,8 @@ module fl2_ingress_tb;
     // Hold one line with an R burst and one with a B
     rready_percent = 0;
     bready_percent = 0;
-    issue_read(new_read(pool_addr(READ_BASE, 13), 4'b0001, 2'b01, 8'd3, 3'd4, BURST_INCR, 2'b00,
-                        4'h3));
+    issue_read(new_read(
+               pool_addr(READ_BASE, 13), 4'b0001, 2'b01, 8'd3, 3'd4, BURST_INCR, 2'b00, 4'h3));
     issue_write(new_write(
                 pool_addr(WRITE_BASE, 3), 3'b000, 2'b00, 8'd3, 3'd4, BURST_INCR, 2'b00, 4'h4), 100);
     while (!rd_window.exists(read_held) || !wr_window.exists(write_held)) @(posedge clk);
@@ -1040,8 +1040,13 @@ module fl2_ingress_tb;
     snooped = '{first_free, second_free, issued, read_held, write_held};
     foreach (snooped[index]) begin
       if (!ac_count.exists(snooped[index]) || ac_count[snooped[index]] != 1)
-        fail($sformatf("line %0h sent on AC %0d times for one snoop", snooped[index],
-                       ac_count.exists(snooped[index]) ? ac_count[snooped[index]] : 0));
+        fail($sformatf(
+             "line %0h sent on AC %0d times for one snoop",
+             snooped[index],
+             ac_count.exists(
+                 snooped[index]
+             ) ? ac_count[snooped[index]] : 0
+             ));
     end
     if (!ac_cycle.exists(read_held) || !ac_cycle.exists(write_held))
       fail("snoop to a held line never went out");
