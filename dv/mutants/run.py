@@ -47,6 +47,8 @@ def run_logged(command, log, deadline, cwd=None):
     environment = {key: value for key, value in os.environ.items()
                    if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
     environment["TMPDIR"] = "/tmp"
+    # Each mutant's own test runs two jobs, so four mutants share eight cores
+    environment["JOBS"] = "2"
     log.write(f"$ {' '.join(command)}\n")
     log.flush()
     process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, cwd=cwd,

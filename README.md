@@ -75,7 +75,7 @@ The specification is `doc/interface.rst`, the design is explained in
 The test command, which CI runs through `.ci/run`, is
 
 ```
-make -k -j4 --output-sync=target lint elab test
+make -k -j4 --output-sync=target lint elab test mutants
 ```
 
 | target | what it does |
@@ -86,7 +86,7 @@ make -k -j4 --output-sync=target lint elab test
 | `make perf-latency`, `make perf-bandwidth`, `make perf-stream` | the performance tests alone |
 | `make perf-commit`, `make perf-retire` | the commit stall and the way retirement measurements alone (no figures recorded yet, see the known issues) |
 | `make soak` | every random and use case 1 test on seeds 1 to 20 on both builds, one summary line per test (not in CI) |
-| `make mutants` | 30 planted one-line RTL faults, each applied to a copy of the RTL and run against its test (not in CI yet, see the known issues) |
+| `make mutants` | proves the equivalent rows, then applies each of the 30 planted one-line RTL faults to a copy of the RTL and runs its test, which must fail unless the row is waived (see `dv/mutants/README.rst`) |
 | `make synth` | full-size synthesis of the large build and slow-corner timing (not in CI, about 40 minutes) |
 | `make model` | the Murphi models of the protocol and the bank pipeline (not in CI, needs the Debian package rumur) |
 | `make formal` | SymbiYosys proofs of the coherence invariants on the formal build and a random walk of the proof harness (not in CI, up to about three and a half hours, fails today, see Formal proofs below) |
@@ -166,7 +166,6 @@ but do not fail it. The other known issues are:
 | refetch of a clean line after a data double-bit error | not built yet, such a read or partial write is answered SLVERR |
 | timing | `make synth` reports -4.71 ns worst setup slack at 80 MHz on the slow corner. Every failing path starts in the bank: the tag RAM output through the syndrome check, directory decision and victim choice into the write-back buffer, the data RAM enable and the P2 registers, and the MSHR pass offer into the P0 grant. The pipelining planned for them is listed in `syn/README.rst`. |
 | wake-up of a miss waiting for a way | such a miss is woken by any release in its set, except while its port has another request waiting on the same MSHR for that MSHR's line (a line waiter, a merged reader or a WriteNoSnoop being prepared); it then waits for that MSHR to end, which can be a whole memory read longer (found by the bank unit random tests) |
-| mutation testing | `make mutants` fails: of the 30 mutants in `dv/mutants/mutants.tsv`, 19 are killed, 3 are proved equivalent, 2 are waived as equivalent, and 6 survive (m17, m18, m20, m24, m27, m28), so it is not in CI yet; the tests each survivor needs are listed in `dv/mutants/README.rst` |
 | reconfiguration tests | the tests in `dv/tests/reconfig` were written from the specification; the commit tests other than the stall measurement passed on the large build, `test_fill_error_ways` also on the small one, and the retirement, walker and maintenance tests have not been run against the walker RTL (see `dv/known_issues.txt`) |
 | coverage target | not built yet |
 | `make formal` | fails: no proof task reaches a completed transaction within its time, see Formal proofs. The `prove` task passed steps 0 to 21 of 28 in 70 minutes and was stopped in step 22, `deep` (abc bmc3) passed frames 0 to 22 in 20 minutes before it was stopped, and `cover` was not run to the end |
