@@ -8,7 +8,7 @@
 
 # Read one copy, cut its registers and tie p1_override
 design -reset
-read_slang gold/rtl/fl2_pkg.sv gold/rtl/bank/fl2_bank_pkg.sv gold/rtl/bank/fl2_dir.sv gold/rtl/bank/fl2_plru.sv gold/rtl/bank/fl2_bank_decide.sv gold/rtl/bank/fl2_bank_update.sv gold/rtl/bank/fl2_bank_resolve.sv --top fl2_bank_resolve
+read_slang gold/rtl/fl2_pkg.sv gold/rtl/bank/fl2_bank_pkg.sv gold/rtl/bank/fl2_dir.sv gold/rtl/bank/fl2_plru.sv gold/rtl/bank/fl2_bank_match.sv gold/rtl/bank/fl2_bank_decide.sv gold/rtl/bank/fl2_bank_update.sv gold/rtl/bank/fl2_bank_resolve.sv --top fl2_bank_resolve
 prep -top fl2_bank_resolve
 flatten
 memory -nomap
@@ -28,7 +28,7 @@ opt_clean
 rename fl2_bank_resolve gold_m
 design -stash gold
 
-read_slang gate/rtl/fl2_pkg.sv gate/rtl/bank/fl2_bank_pkg.sv gate/rtl/bank/fl2_dir.sv gate/rtl/bank/fl2_plru.sv gate/rtl/bank/fl2_bank_decide.sv gate/rtl/bank/fl2_bank_update.sv gate/rtl/bank/fl2_bank_resolve.sv --top fl2_bank_resolve
+read_slang gate/rtl/fl2_pkg.sv gate/rtl/bank/fl2_bank_pkg.sv gate/rtl/bank/fl2_dir.sv gate/rtl/bank/fl2_plru.sv gate/rtl/bank/fl2_bank_match.sv gate/rtl/bank/fl2_bank_decide.sv gate/rtl/bank/fl2_bank_update.sv gate/rtl/bank/fl2_bank_resolve.sv --top fl2_bank_resolve
 prep -top fl2_bank_resolve
 flatten
 memory -nomap
