@@ -34,7 +34,8 @@ interface fl2_cfg_bus_if;
   logic lost_clear_all;
   logic [NUM_BANKS-1:0] lost_overflow;
 
-  modport regs(
+  // The two halves of the register block, so that each field has one driver
+  modport reconfig(
       output mask_next,
       output commit,
       input commit_done,
@@ -45,7 +46,10 @@ interface fl2_cfg_bus_if;
       output walk_cmd,
       output walk_rate,
       input walk_busy,
-      input walk_lost,
+      input walk_lost
+  );
+
+  modport errors(
       output scrub_enable,
       output scrub_interval,
       input err_valid,

@@ -50,7 +50,7 @@ module fl2_reconfig
     output logic maint_finish,
     output logic maint_reject,
 
-    fl2_cfg_bus_if.regs cfg
+    fl2_cfg_bus_if.reconfig cfg
 );
 
   localparam int unsigned CACHE_LINES = NUM_BANKS * SETS_PER_BANK * NUM_WAYS;

@@ -9,7 +9,7 @@ module fl2_regs
     input logic clk,
     input logic rst_n,
     fl2_apb_if.slave apb,
-    fl2_cfg_bus_if.regs cfg,
+    fl2_cfg_bus_if cfg,
     input logic [NUM_CORES-1:0] unsupported_read,
     input logic [NUM_CORES-1:0] unsupported_write,
     output logic irq_corrected,

@@ -15,7 +15,7 @@ module fl2_regs_err
     input logic [APB_DATA_W-1:0] write_bits,
     input logic [NUM_CORES-1:0] unsupported_read,
     input logic [NUM_CORES-1:0] unsupported_write,
-    fl2_cfg_bus_if.regs cfg,
+    fl2_cfg_bus_if.errors cfg,
     output logic [APB_DATA_W-1:0] read_data,
     output logic irq_corrected_set,
     output logic irq_uncorrectable_set,
