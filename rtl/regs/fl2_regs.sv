@@ -9,7 +9,8 @@ module fl2_regs
     input logic clk,
     input logic rst_n,
     fl2_apb_if.slave apb,
-    fl2_cfg_bus_if cfg,
+    fl2_cfg_bus_if.reconfig cfg_reconfig,
+    fl2_cfg_bus_if.errors cfg_errors,
     input logic [NUM_CORES-1:0] unsupported_read,
     input logic [NUM_CORES-1:0] unsupported_write,
     output logic irq_corrected,
@@ -240,7 +241,7 @@ module fl2_regs
       .retire_reject(retire_reject),
       .maint_finish(maint_finish),
       .maint_reject(maint_reject),
-      .cfg(cfg)
+      .cfg(cfg_reconfig)
   );
 
   // Errors, lost lines, scrubber and unsupported requests
@@ -260,7 +261,7 @@ module fl2_regs
       .write_bits(write_bits),
       .unsupported_read(unsupported_read),
       .unsupported_write(unsupported_write),
-      .cfg(cfg),
+      .cfg(cfg_errors),
       .read_data(err_read_data),
       .irq_corrected_set(err_corrected),
       .irq_uncorrectable_set(err_uncorrectable),

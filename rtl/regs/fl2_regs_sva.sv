@@ -95,12 +95,12 @@ bind fl2_regs fl2_regs_sva u_regs_sva (
     .rst_n(rst_n),
     .pslverr(apb.pslverr),
     .pready(apb.pready),
-    .commit(cfg.commit),
-    .mask_next(cfg.mask_next),
-    .commit_done(cfg.commit_done),
-    .init_done(cfg.init_done),
-    .retired(cfg.retired),
-    .walk_start(cfg.walk_start),
-    .walk_cmd(cfg.walk_cmd),
-    .walk_busy(cfg.walk_busy)
+    .commit(cfg_reconfig.commit),
+    .mask_next(cfg_reconfig.mask_next),
+    .commit_done(cfg_reconfig.commit_done),
+    .init_done(cfg_reconfig.init_done),
+    .retired(cfg_reconfig.retired),
+    .walk_start(cfg_reconfig.walk_start),
+    .walk_cmd(cfg_reconfig.walk_cmd),
+    .walk_busy(cfg_reconfig.walk_busy)
 );
