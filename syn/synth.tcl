@@ -15,7 +15,7 @@ set units {
   fl2_bank fl2_bank_arb fl2_bank_lookup fl2_bank_match fl2_bank_decide fl2_bank_update
   fl2_bank_deliver fl2_dir
   fl2_plru fl2_mshr_entries fl2_mshr_stage fl2_snoop_engine fl2_victim fl2_array_ctrl
-  fl2_axi_master fl2_regs
+  fl2_axi_master
 }
 
 foreach lib $sram_libs {
@@ -27,6 +27,8 @@ yosys read_slang -F rtl/fl2_${build}.f --top fl2_top --best-effort-hierarchy
 yosys hierarchy -check -top fl2_top
 
 # Units stay separate through mapping, because ABC on the flat design runs for hours.
+# The register block takes the configuration bus through two modports, and the slang
+# frontend then inlines it into fl2_top, so it is mapped with the top level.
 # Leaf modules (SECDED, pickers, RAM wrappers) are dissolved into their parents, and
 # -hieropt still carries constants and unused outputs across the unit boundaries.
 foreach unit $units {
