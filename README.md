@@ -116,7 +116,9 @@ seeds 8 to 20 have not been run. Every failure was that one directory fault, whi
 `test_clean_shared_unique` reproduces: `rand_clean_shared` failed on every seed of both
 builds, `uc1_all_types` on six large and three small seeds, and `uc1_stress` on large seeds
 2, 3, 5, 6 and 7 and small seeds 5, 6 and 7. The other 20 tests passed every seed that ran
-on both builds.
+on both builds. After the directory fix (commit `4e9f108`), those eight `uc1_stress` seeds
+were run again and passed, and `rand_clean_shared` and `uc1_all_types` pass on the seeds of
+their lists. `make soak` as a whole has not been run since.
 
 ## Formal proofs
 
@@ -161,12 +163,15 @@ but do not fail it. The other known issues are:
 | issue | reason |
 |---|---|
 | AXI priority of request traffic over way-walker write-backs | not built, walker and request write-backs share the AW channel round-robin |
-| retirement time and bandwidth loss under use case 1 traffic | not measured, the top-level retirement tests are not written yet |
 | way walker on a line that transactions keep busy | a visit that finds its way held is repeated but never waits in line like a request, so a line that is held again at every repeat could delay the end of a walk without bound (found by reasoning, no test) |
-| refetch of a clean line after a data double-bit error | not built yet, such a read or partial write is answered SLVERR |
-| timing | `make synth` reports -0.062 ns worst setup slack at 80 MHz on the slow corner for commit `5e1b840` (10 failing endpoints, -4.645 ns before the pipelining). The failing path runs from the tag RAM output through the tag compare, the directory decision and the P1 decision tree into the write-back allocation register of P2. The RTL with the way walker, whose set/way visits read the corrected tag row in P1, has not been synthesized. `syn/README.rst` lists the figures and the changes. |
+| refetch of a clean line after a data double-bit error | not built yet, such a read or partial write is answered SLVERR (`test_ecc_double_clean_data`, `test_partial_write_ecc`) |
+| double-bit error found by the scrubber in a clean line | only logged, so the line stays and the next demand read is answered SLVERR until the refetch is built (found by reasoning, no test) |
+| corrected copies | each bank keeps one corrected copy for its correction pass, so a line with a single-bit error found while the copy is taken is corrected on a later read |
+| timing | `make synth` reports -2.446 ns worst setup slack at 80 MHz on the slow corner, 1,722 failing endpoints, for the RTL as it now stands. Two rounds of pipelining had brought the block from -4.645 ns to -0.062 ns before the way walker, the error handling and the way-wait wake-ups landed, and those put the request select and the tag RAM paths back over the period. `syn/README.rst` lists the figures, the paths and the changes. |
 | wake-up of a miss waiting for a way | such a miss is woken by any release in its set, except while its port has another request waiting on the same MSHR for that MSHR's line (a line waiter, a merged reader or a WriteNoSnoop being prepared); it then waits for that MSHR to end, which can be a whole memory read longer (found by the bank unit random tests) |
-| reconfiguration tests | the tests in `dv/tests/reconfig` were written from the specification; the commit tests other than the stall measurement passed on the large build, `test_fill_error_ways` also on the small one, and the retirement, walker and maintenance tests have not been run against the walker RTL (see `dv/known_issues.txt`) |
+| order of a CR against a later write of the same core | the bank must take a snoop response before any write its core issues after it, and the RTL gets this from pipeline latency (a CR reaches the bank the cycle after its handshake, a write needs AW, four W beats and P0 to P2); a bound assertion checks only that every CR is taken when offered, so a change that delays CRs into the bank would break the rule unseen (found by the directory model) |
+| commit stall at the top level | `test_commit_stall` on the large build sees a read complete up to 888 cycles later in a run with commits than in the same run without them, against the limit of 16; the bank unit test measures a stall of 2 cycles, and whether the top-level difference is a stall or the other allocations that the new masks cause has not been analysed |
+| allocation check during a retirement | the testbench accepts a line in a retiring way only if its memory read went out within 8 cycles of the RETIRE write; the specification does not state such a window |
 | coverage target | not built yet |
 | `make formal` | fails: no proof task reaches a completed transaction within its time, see Formal proofs. The `prove` task passed steps 0 to 21 of 28 in 70 minutes and was stopped in step 22, `deep` (abc bmc3) passed frames 0 to 22 in 20 minutes before it was stopped, and `cover` was not run to the end |
 | progress bound of the formal build | 128 cycles in the Performance limits of the specification, not proved, only checked by the walk |
