@@ -515,7 +515,8 @@ line has single-bit errors only leaves its corrected copy there, and the
 scrubber then offers a by-line correction pass ahead of its next scrub read.
 The pass writes the copy in its own P1 slot. That slot is free because the
 arbiter starts nothing behind an operation that writes the data RAM in P2,
-and the write enable comes from flops, so it meets timing at P1. The plan had
+and a correction pass is the one P1 operation that does not read the data
+RAM. Its write enable comes from flops, so it meets timing at P1. The plan had
 the correction made under an MSHR so that no newer write could be overwritten
 by stale corrected data. We get the same guarantee more cheaply: every data
 RAM write, including fills and merges, is compared with the row of a copy in

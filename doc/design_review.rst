@@ -14,7 +14,9 @@ architecture, and two of them (B2 and B5) replace parts of earlier fixes (A3
 and A15). Some of the fixes belong to features that are not built yet, and
 the last column says which. Rows E1 to E5 were found while the error
 handling, the scrubber and the lost-line list were designed. They were worked
-on paper against the RTL, and E1 changes the plan.
+on paper against the RTL, and E1 changes the plan. Rows F1 and F2 were found
+when the pipelining of the P1 decision, the error handling and the way walker
+were put together.
 
 Rows V1 to V6 come from a read of the verification of the landed block. They
 are weaknesses of the testbench, not faults of the design, and each names the
@@ -24,12 +26,9 @@ and the fault is listed in ``dv/known_issues.txt``.
 The last column names the test or run that covers each row. Top-level tests
 are in the lists under ``dv/tests`` (``case_`` tests replay the files in
 ``dv/tests/cases``), and bank unit tests are in ``dv/unit/bank``. The
-top-level tests named here were last run on the large build with the seeds of
-their lists and passed, except where the row says otherwise. The small build
-and the bank unit tests were not run for this table, except for rows C1 to
-C3, whose bank unit tests were run on both builds with the seeds of the bank
-Makefile and passed. The bank unit tests named here are not on that
-testbench's known-issues list. Of ``make model``, the
+top-level tests and the bank unit tests named here were last run by
+``make test`` on both builds with the seeds of their lists and passed, except
+where the row says otherwise or the test is in ``dv/known_issues.txt``. Of ``make model``, the
 directory model was run and found no error, and the bank-pipeline model was
 not run for this table. Pending means the test is not written yet, and not
 built means the RTL does not have the feature yet. For the second review the column closes each case as fixed,
@@ -363,7 +362,7 @@ already handled, not built yet or still open.
        core issues after it, as the RTL does.
      - Bank unit ``clean_shared_owner`` and the L1 choice in the bank unit
        random tests, ``make model`` (directory model). The top-level
-       ``test_clean_shared_unique`` (row V5) has not been run with this fix.
+       ``test_clean_shared_unique`` (row V5).
    * - C2
      - Core 0 may use ways 4 and 5 of set s. A snooping hit holds way 4 and
        a fill that will fail holds way 5, and core 0 misses again in s. The
@@ -377,8 +376,8 @@ already handled, not built yet or still open.
        way waiters of every MSHR in that set, except a port that also waits
        on that MSHR for its line, which is woken when the MSHR ends. SLVERR
        for lack of a way is left only to a failed set.
-     - Bank unit ``way_wait``. The top-level ``test_reserved_set_wait``
-       (row V6) has not been run with this fix.
+     - Bank unit ``way_wait``, top-level ``test_reserved_set_wait`` (row
+       V6).
    * - C3
      - Core 3's partial WriteBack of X merged into the MSHR of X and waited
        for its second pass. Meanwhile a write of core 3 to another line
@@ -410,7 +409,7 @@ already handled, not built yet or still open.
        dropped instead of written, the fill reads stale memory data and
        returns it with OKAY, before the lost-line list has X.
      - Silent data corruption
-     - A dirty write-back entry with a failed copy answers the P0 lookup as
+     - A dirty write-back entry with a failed copy answers the line lookup as
        if its line were listed, from the cycle the copy lands until the
        entry is dropped, and the list takes the line in that same cycle.
      - Fixed, ``test_evict_double_dirty``
@@ -440,3 +439,22 @@ already handled, not built yet or still open.
      - Each source keeps its oldest report and a count of the rest, and the
        bank sends one report per cycle until every count is zero.
      - Fixed, ``fl2_err_queue_sva``, register unit test
+   * - F1
+     - Every P1 operation now reads the data RAM, because the exact decision
+       comes too late for the RAM enable. A correction pass sits in P1 while
+       the bank writes the corrected copy of its line, so the read and the
+       write met in one cycle.
+     - Lost correction or corrupt read
+     - A correction pass never reads. The gate is taken from the P1
+       operation register alone, so it stays off the tag paths.
+     - ``fl2_bank_correct_sva``, ``test_ecc_single_data``,
+       ``test_scrub_idle``
+   * - F2
+     - The two halves of the register block (the reconfiguration engine and
+       the error registers) both took the register side of the
+       configuration bus. Each field then had a driver in one half and an
+       undriven output in the other, and synthesis unit by unit kept the x
+       constant for the retirement, walk, mask and scrubber fields.
+     - Netlist differs from the RTL
+     - Each half takes its own modport, which names only its own fields.
+     - ``make synth`` log without conflicting drivers

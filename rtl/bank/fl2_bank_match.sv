@@ -185,8 +185,9 @@ module fl2_bank_match
 
   // Every P1 operation reads, whether or not P3 will want the data, because the exact
   // decision comes too late for the RAM enable. The arbiter keeps P1 empty behind a P2
-  // write, so the read never meets one.
-  assign data_read = p1_valid;
+  // write, so the read never meets one. A correction pass is the exception, because the
+  // bank writes the corrected copy in its P1 slot.
+  assign data_read = p1_valid && !(p1_pass == PASS_WORK && p1_work == WORK_SCRUB && p1_by_line);
   assign data_read_row = {
     set,
     (p1_pass == PASS_WORK && p1_work == WORK_SCRUB) ? p1_way

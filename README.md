@@ -102,10 +102,12 @@ SG13G2 PDK under `$PDK_ROOT`.
 | unloaded read hit, AR handshake to first beat | 6 cycles | 5 cycles | `make perf-latency` |
 | hit bandwidth, large build, four cores | at least 85% of 4 beats per cycle | 100% (4.0 beats per cycle) | `make perf-bandwidth` |
 | commit stall, bank unit test (`commit_victim`) | at most 16 cycles | 2 cycles | `make -C dv/unit/bank test` |
-| retirement walk of one way in one bank under random traffic, bank unit test (`retire_walk`), large build | none for one bank (2,000 cycles for the whole block under use case 1 traffic) | 535 to 539 cycles | `make -C dv/unit/bank test` |
+| retirement walk of one way in one bank under random traffic, bank unit test (`retire_walk`), large build | none for one bank (2,000 cycles for the whole block under use case 1 traffic) | 614 to 777 cycles | `make -C dv/unit/bank test` |
 | streaming misses, large build | none stated | 25 lines per 100 cycles, memory R channel busy 100% | `make perf-stream` |
-| worst setup slack, large build, slow corner, 12.5 ns | at least 0 ns | -0.062 ns, 10 failing endpoints (not met, commit `5e1b840`, before the way walker) | `make synth` |
-| cells, flops, SRAM macros, area (large build) | none stated | 615,253 cells, 95,737 flops, 120 macros, 23.96 mm2 (commit `5e1b840`) | `make synth` |
+| way retirement under use case 1 traffic, large build | done within 2,000 cycles of the APB write | RETIRE_PLACEHOLDER | `make perf-retire` |
+| bandwidth lost to the retirement, same traffic and seed without retirement | at most 15% | LOSS_PLACEHOLDER | `make perf-retire` |
+| worst setup slack, large build, slow corner, 12.5 ns | at least 0 ns | -2.635 ns, 1,593 failing endpoints (not met) | `make synth` |
+| cells, flops, SRAM macros, area (large build) | none stated | 654,794 cells, 103,034 flops, 120 macros, 24.77 mm2 | `make synth` |
 
 ## Soak result
 
@@ -167,7 +169,7 @@ but do not fail it. The other known issues are:
 | refetch of a clean line after a data double-bit error | not built yet, such a read or partial write is answered SLVERR (`test_ecc_double_clean_data`, `test_partial_write_ecc`) |
 | double-bit error found by the scrubber in a clean line | only logged, so the line stays and the next demand read is answered SLVERR until the refetch is built (found by reasoning, no test) |
 | corrected copies | each bank keeps one corrected copy for its correction pass, so a line with a single-bit error found while the copy is taken is corrected on a later read |
-| timing | `make synth` reports -2.446 ns worst setup slack at 80 MHz on the slow corner, 1,722 failing endpoints, for the RTL as it now stands. Two rounds of pipelining had brought the block from -4.645 ns to -0.062 ns before the way walker, the error handling and the way-wait wake-ups landed, and those put the request select and the tag RAM paths back over the period. `syn/README.rst` lists the figures, the paths and the changes. |
+| timing | `make synth` reports -2.635 ns worst setup slack at 80 MHz on the slow corner, 1,593 failing endpoints, for the RTL as it now stands. Two rounds of pipelining had brought the block from -4.645 ns to -0.062 ns before the way walker, the error handling and the way-wait wake-ups landed, and those put the request select and the tag RAM paths back over the period. `syn/README.rst` lists the figures, the paths and the changes. |
 | wake-up of a miss waiting for a way | such a miss is woken by any release in its set, except while its port has another request waiting on the same MSHR for that MSHR's line (a line waiter, a merged reader or a WriteNoSnoop being prepared); it then waits for that MSHR to end, which can be a whole memory read longer (found by the bank unit random tests) |
 | order of a CR against a later write of the same core | the bank must take a snoop response before any write its core issues after it, and the RTL gets this from pipeline latency (a CR reaches the bank the cycle after its handshake, a write needs AW, four W beats and P0 to P2); a bound assertion checks only that every CR is taken when offered, so a change that delays CRs into the bank would break the rule unseen (found by the directory model) |
 | commit stall at the top level | `test_commit_stall` on the large build sees a read complete up to 888 cycles later in a run with commits than in the same run without them, against the limit of 16; the bank unit test measures a stall of 2 cycles, and whether the top-level difference is a stall or the other allocations that the new masks cause has not been analysed |
