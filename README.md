@@ -91,8 +91,10 @@ make -k -j4 --output-sync=target lint elab test mutants
 | `make model` | the Murphi models of the protocol and the bank pipeline (not in CI, needs the Debian package rumur) |
 | `make formal` | SymbiYosys proofs of the coherence invariants on the formal build and a random walk of the proof harness (not in CI, up to about three and a half hours, fails today, see Formal proofs below) |
 
-`.ci/run` took 9 minutes on an otherwise idle 8-core machine, before `make test` gained the
-`large_nobackdoor` build. The tools are Verilator 5.052, slang, Yosys with its slang frontend, OpenSTA and the IHP
+`.ci/run` took 51 minutes on an 8-core machine that was also running a synthesis, with
+most of the time in the three top-level testbench builds and the mutants; it has not been
+timed on an idle machine. The tools are Verilator 5.052, slang, Yosys with its slang
+frontend, OpenSTA and the IHP
 SG13G2 PDK under `$PDK_ROOT`.
 
 ## Measured results
@@ -104,8 +106,8 @@ SG13G2 PDK under `$PDK_ROOT`.
 | commit stall, bank unit test (`commit_victim`) | at most 16 cycles | 2 cycles | `make -C dv/unit/bank test` |
 | retirement walk of one way in one bank under random traffic, bank unit test (`retire_walk`), large build | none for one bank (2,000 cycles for the whole block under use case 1 traffic) | 614 to 777 cycles | `make -C dv/unit/bank test` |
 | streaming misses, large build | none stated | 25 lines per 100 cycles, memory R channel busy 100% | `make perf-stream` |
-| way retirement under use case 1 traffic, large build | done within 2,000 cycles of the APB write | RETIRE_PLACEHOLDER | `make perf-retire` |
-| bandwidth lost to the retirement, same traffic and seed without retirement | at most 15% | LOSS_PLACEHOLDER | `make perf-retire` |
+| way retirement under use case 1 traffic, large build | done within 2,000 cycles of the APB write | 1,491 cycles (256 dirty lines, 1,024 W beats), use case 1 traffic that uses no W beats of its own | `make perf-retire` |
+| bandwidth lost to the retirement, same traffic and seed without retirement | at most 15% | 8.2% (2.09 to 1.92 ACE data beats per cycle) | `make perf-retire` |
 | worst setup slack, large build, slow corner, 12.5 ns | at least 0 ns | -2.635 ns, 1,593 failing endpoints (not met) | `make synth` |
 | cells, flops, SRAM macros, area (large build) | none stated | 654,794 cells, 103,034 flops, 120 macros, 24.77 mm2 | `make synth` |
 
@@ -165,6 +167,7 @@ but do not fail it. The other known issues are:
 | issue | reason |
 |---|---|
 | AXI priority of request traffic over way-walker write-backs | not built, walker and request write-backs share the AW channel round-robin |
+| fills into a retiring way during the walk | `test_walker_fill` finds lines that a core filled into the retiring way while the walker passed still valid in that way after the retirement ends, with no back-invalidation of the core that holds them; the cause (the revisit of a set whose fill was outstanding, or the test) has not been analysed |
 | way walker on a line that transactions keep busy | a visit that finds its way held is repeated but never waits in line like a request, so a line that is held again at every repeat could delay the end of a walk without bound (found by reasoning, no test) |
 | refetch of a clean line after a data double-bit error | not built yet, such a read or partial write is answered SLVERR (`test_ecc_double_clean_data`, `test_partial_write_ecc`) |
 | double-bit error found by the scrubber in a clean line | only logged, so the line stays and the next demand read is answered SLVERR until the refetch is built (found by reasoning, no test) |
