@@ -44,14 +44,18 @@ The build is selected by the file list: `rtl/fl2_large.f`, `rtl/fl2_small.f` or
   and CD snoop channels, RACK and WACK. Unsupported or malformed requests are answered
   SLVERR with the right beat count.
 - Inclusive L2 with a full-map directory (core-valid vector and owner per line), snoop
-  fan-out, dirty snoop data absorbed into the L2, back-invalidation of victims.
+  fan-out, dirty snoop data absorbed into the L2, back-invalidation of victims. An owner
+  that keeps its copy after a CleanShared snoop, Unique copies included as ACE allows,
+  stays the owner.
 - Four-stage bank pipeline with same-set hazard blocking, tree-PLRU victim choice within
   each core's allocation mask, MSHRs with miss merging, NACK and round-robin wake-up with
   line reservation, and eight write-back entries per bank with one write per line in
   flight to memory.
 - Hsiao SECDED on the tag and data arrays with correction on read. A tag single-bit error
   is corrected and the operation replays from a held corrected row. A tag double-bit error
-  marks the set failed, and misses in it are answered SLVERR. Corrected data lines are
+  marks the set failed, misses in it are answered SLVERR, and the error is logged as
+  fatal. A miss that finds every allowed way held or reserved waits for a way and is
+  never answered SLVERR for it. Corrected data lines are
   written back by a correction pass, and a per-bank scrubber reads every set and way at a
   programmable interval.
 - A dirty line whose data cannot reach memory (double-bit error on eviction, walk or clean,
@@ -84,10 +88,10 @@ make -k -j4 --output-sync=target lint elab test mutants
 | `make elab` | Yosys reads the whole design and rejects latches, combinational loops, undriven and multiply driven nets |
 | `make test` | unit tests under `dv/unit/` and the top-level tests under `dv/` on both builds, fixed seeds, random initial state, assertions on, and two of them on the large build with the RAM wrappers compiled as synthesized (`large_nobackdoor`, without `FL2_SRAM_BACKDOOR`) |
 | `make perf-latency`, `make perf-bandwidth`, `make perf-stream` | the performance tests alone |
-| `make perf-commit`, `make perf-retire` | the commit stall and the way retirement measurements alone (no figures recorded yet, see the known issues) |
+| `make perf-commit`, `make perf-retire` | the top-level commit stall and way retirement measurements alone (the commit stall test fails, see the known issues) |
 | `make soak` | every random and use case 1 test on seeds 1 to 20 on both builds, one summary line per test (not in CI) |
 | `make mutants` | proves the equivalent rows, then applies each of the 30 planted one-line RTL faults to a copy of the RTL and runs its test, which must fail unless the row is waived (see `dv/mutants/README.rst`) |
-| `make synth` | full-size synthesis of the large build and slow-corner timing (not in CI, about 40 minutes) |
+| `make synth` | full-size synthesis of the large build and slow-corner timing (not in CI, 19 minutes on an otherwise quiet 8-core machine) |
 | `make model` | the Murphi models of the protocol and the bank pipeline (not in CI, needs the Debian package rumur) |
 | `make formal` | SymbiYosys proofs of the coherence invariants on the formal build and a random walk of the proof harness (not in CI, up to about three and a half hours, fails today, see Formal proofs below) |
 
@@ -177,6 +181,7 @@ but do not fail it. The other known issues are:
 | order of a CR against a later write of the same core | the bank must take a snoop response before any write its core issues after it, and the RTL gets this from pipeline latency (a CR reaches the bank the cycle after its handshake, a write needs AW, four W beats and P0 to P2); a bound assertion checks only that every CR is taken when offered, so a change that delays CRs into the bank would break the rule unseen (found by the directory model) |
 | commit stall at the top level | `test_commit_stall` on the large build sees a read complete up to 888 cycles later in a run with commits than in the same run without them, against the limit of 16; the bank unit test measures a stall of 2 cycles, and whether the top-level difference is a stall or the other allocations that the new masks cause has not been analysed |
 | allocation check during a retirement | the testbench accepts a line in a retiring way only if its memory read went out within 8 cycles of the RETIRE write; the specification does not state such a window |
+| file size | `fl2_bank.sv` has about 640 lines that are not blank or comments, past the guide of about 600 lines of logic, most of them instance connections of the bank's units; it has not been split |
 | coverage target | not built yet |
 | `make formal` | fails: no proof task reaches a completed transaction within its time, see Formal proofs. The `prove` task passed steps 0 to 21 of 28 in 70 minutes and was stopped in step 22, `deep` (abc bmc3) passed frames 0 to 22 in 20 minutes before it was stopped, and `cover` was not run to the end |
 | progress bound of the formal build | 128 cycles in the Performance limits of the specification, not proved, only checked by the walk |
