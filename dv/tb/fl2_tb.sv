@@ -130,6 +130,25 @@ module fl2_tb;
 
   always #6.25 clk = ~clk;
 
+  // Test dispatch
+  // Every directed test is started by a process of its own (FL2_TEST), because Verilator
+  // compiles each task into the process that calls it. One process that could call every
+  // test gave a single C++ function that needed about 10 GB to compile.
+  string dispatch_name;
+  bit dispatch_found;
+  bit dispatch_done;
+  int unsigned dispatch_stage;
+
+`define FL2_TEST(name) \
+  initial begin \
+    wait (dispatch_stage == 4); \
+    if (dispatch_name == `"name`") begin \
+      dispatch_found = 1'b1; \
+      name(); \
+      dispatch_done = 1'b1; \
+    end \
+  end
+
   `include "fl2_tb_env.svh"
   `include "fl2_tb_check.svh"
   `include "fl2_tb_case.svh"
@@ -139,28 +158,31 @@ module fl2_tb;
   `include "ecc.svh"
   `include "reconfig.svh"
 
-  // Test dispatch
+  // Case replays, self-tests and random tests first, in this order
   initial begin
-    string test_name;
-    bit found;
-
     setup_env();
-    if (!$value$plusargs("test=%s", test_name)) test_name = "";
-    current_test = test_name;
-    $display("test %s build %s seed %0d", test_name, BUILD_NAME, test_seed);
+    if (!$value$plusargs("test=%s", dispatch_name)) dispatch_name = "";
+    current_test = dispatch_name;
+    $display("test %s build %s seed %0d", dispatch_name, BUILD_NAME, test_seed);
 
     apply_reset(4);
-    found = 1'b0;
-    if (test_name.len() > 5 && test_name.substr(0, 4) == "case_") begin
-      run_case(test_name.substr(5, test_name.len() - 1), found);
+    dispatch_found = 1'b0;
+    dispatch_done = 1'b0;
+    if (dispatch_name.len() > 5 && dispatch_name.substr(0, 4) == "case_") begin
+      run_case(dispatch_name.substr(5, dispatch_name.len() - 1), dispatch_found);
     end
-    if (!found) run_selftest(test_name, found);
-    if (!found) run_random(test_name, found);
-    if (!found) run_directed(test_name, found);
-    if (!found) run_ecc(test_name, found);
-    if (!found) run_reconfig(test_name, found);
-    if (!found) begin
-      tb_error($sformatf("no test named '%s'", test_name));
+    if (!dispatch_found) run_selftest(dispatch_name, dispatch_found);
+    if (!dispatch_found) run_random(dispatch_name, dispatch_found);
+
+    // Then the directed tests, each of which claims its name in this time step
+    if (!dispatch_found) begin
+      dispatch_stage = 4;
+      @(posedge clk);
+      if (dispatch_found) wait (dispatch_done);
+    end
+
+    if (!dispatch_found) begin
+      tb_error($sformatf("no test named '%s'", dispatch_name));
     end else if (end_flush) begin
       flush_and_compare();
     end

@@ -269,27 +269,22 @@
   `include "test_clean_shared_unique.svh"
   `include "test_reserved_set_wait.svh"
 
-  task automatic run_directed(input string name, output bit found);
-    found = 1'b1;
-    case (name)
-      "test_reset_mid_traffic": test_reset_mid_traffic();
-      "test_first_cycle_access": test_first_cycle_access();
-      "test_stream_miss": test_stream_miss();
-      "test_snoop_vs_writeback": test_snoop_vs_writeback();
-      "test_same_id_one_way": test_same_id_one_way();
-      "test_dirty_victim_both": test_dirty_victim_both();
-      "test_makeunique_after_evict": test_makeunique_after_evict();
-      "test_merged_readshared": test_merged_readshared();
-      "test_victim_reserved_way": test_victim_reserved_way();
-      "test_backinval_vs_cleanunique": test_backinval_vs_cleanunique();
-      "test_writeclean_merge": test_writeclean_merge();
-      "test_makeunique_discard": test_makeunique_discard();
-      "test_clean_owner_snoop": test_clean_owner_snoop();
-      "test_nosnoop_fill_writeback": test_nosnoop_fill_writeback();
-      "test_hit_latency": test_hit_latency();
-      "test_hit_bandwidth": test_hit_bandwidth();
-      "test_clean_shared_unique": test_clean_shared_unique();
-      "test_reserved_set_wait": test_reserved_set_wait();
-      default: found = 1'b0;
-    endcase
-  endtask
+  // Dispatch, one process per test
+  `FL2_TEST(test_reset_mid_traffic)
+  `FL2_TEST(test_first_cycle_access)
+  `FL2_TEST(test_stream_miss)
+  `FL2_TEST(test_snoop_vs_writeback)
+  `FL2_TEST(test_same_id_one_way)
+  `FL2_TEST(test_dirty_victim_both)
+  `FL2_TEST(test_makeunique_after_evict)
+  `FL2_TEST(test_merged_readshared)
+  `FL2_TEST(test_victim_reserved_way)
+  `FL2_TEST(test_backinval_vs_cleanunique)
+  `FL2_TEST(test_writeclean_merge)
+  `FL2_TEST(test_makeunique_discard)
+  `FL2_TEST(test_clean_owner_snoop)
+  `FL2_TEST(test_nosnoop_fill_writeback)
+  `FL2_TEST(test_hit_latency)
+  `FL2_TEST(test_hit_bandwidth)
+  `FL2_TEST(test_clean_shared_unique)
+  `FL2_TEST(test_reserved_set_wait)

@@ -502,27 +502,22 @@
   `include "test_unsupported_status.svh"
   `include "test_regs_access.svh"
 
-  task automatic run_ecc(input string name, output bit found);
-    found = 1'b1;
-    case (name)
-      "test_ecc_single_data": test_ecc_single_data();
-      "test_ecc_single_tag": test_ecc_single_tag();
-      "test_stuck_tag_bit": test_stuck_tag_bit();
-      "test_tag_double_dirty": test_tag_double_dirty();
-      "test_ecc_double_clean_data": test_ecc_double_clean_data();
-      "test_ecc_correct_log": test_ecc_correct_log();
-      "test_ecc_double_dirty": test_ecc_double_dirty();
-      "test_partial_write_ecc": test_partial_write_ecc();
-      "test_tag_double_bit": test_tag_double_bit();
-      "test_scrub_idle": test_scrub_idle();
-      "test_scrub_vs_writeback": test_scrub_vs_writeback();
-      "test_mem_read_error": test_mem_read_error();
-      "test_mem_write_error": test_mem_write_error();
-      "test_lost_overflow": test_lost_overflow();
-      "test_evict_double_dirty": test_evict_double_dirty();
-      "test_retire_double_dirty": test_retire_double_dirty();
-      "test_unsupported_status": test_unsupported_status();
-      "test_regs_access": test_regs_access();
-      default: found = 1'b0;
-    endcase
-  endtask
+  // Dispatch, one process per test
+  `FL2_TEST(test_ecc_single_data)
+  `FL2_TEST(test_ecc_single_tag)
+  `FL2_TEST(test_stuck_tag_bit)
+  `FL2_TEST(test_tag_double_dirty)
+  `FL2_TEST(test_ecc_double_clean_data)
+  `FL2_TEST(test_ecc_correct_log)
+  `FL2_TEST(test_ecc_double_dirty)
+  `FL2_TEST(test_partial_write_ecc)
+  `FL2_TEST(test_tag_double_bit)
+  `FL2_TEST(test_scrub_idle)
+  `FL2_TEST(test_scrub_vs_writeback)
+  `FL2_TEST(test_mem_read_error)
+  `FL2_TEST(test_mem_write_error)
+  `FL2_TEST(test_lost_overflow)
+  `FL2_TEST(test_evict_double_dirty)
+  `FL2_TEST(test_retire_double_dirty)
+  `FL2_TEST(test_unsupported_status)
+  `FL2_TEST(test_regs_access)

@@ -590,21 +590,16 @@
   `include "test_first_cycle_commands.svh"
   `include "test_maint_ops.svh"
 
-  task automatic run_reconfig(input string name, output bit found);
-    found = 1'b1;
-    case (name)
-      "test_commit_alloc": test_commit_alloc();
-      "test_commit_isolation": test_commit_isolation();
-      "test_commit_stall": test_commit_stall();
-      "test_commit_forbidden_victim": test_commit_forbidden_victim();
-      "test_fill_error_ways": test_fill_error_ways();
-      "test_retire_traffic": test_retire_traffic();
-      "test_retire_recommission": test_retire_recommission();
-      "test_retire_rejected": test_retire_rejected();
-      "test_walker_fill": test_walker_fill();
-      "test_walker_cleanunique": test_walker_cleanunique();
-      "test_first_cycle_commands": test_first_cycle_commands();
-      "test_maint_ops": test_maint_ops();
-      default: found = 1'b0;
-    endcase
-  endtask
+  // Dispatch, one process per test
+  `FL2_TEST(test_commit_alloc)
+  `FL2_TEST(test_commit_isolation)
+  `FL2_TEST(test_commit_stall)
+  `FL2_TEST(test_commit_forbidden_victim)
+  `FL2_TEST(test_fill_error_ways)
+  `FL2_TEST(test_retire_traffic)
+  `FL2_TEST(test_retire_recommission)
+  `FL2_TEST(test_retire_rejected)
+  `FL2_TEST(test_walker_fill)
+  `FL2_TEST(test_walker_cleanunique)
+  `FL2_TEST(test_first_cycle_commands)
+  `FL2_TEST(test_maint_ops)
