@@ -43,6 +43,10 @@ package fl2_pkg;
   localparam int unsigned TAG_W = ADDR_W - OFFSET_W - BANK_BITS - SET_W;
   localparam int unsigned LINE_ADDR_W = ADDR_W - OFFSET_W;
 
+  // Request write-backs that may pass a waiting walker write-back on AW, in a bank and
+  // again in the AXI master
+  localparam int unsigned WORK_AW_PASSES = 4;
+
   // Index widths, never zero
   localparam int unsigned BANK_W = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 1;
   localparam int unsigned CORE_W = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1;

@@ -1,9 +1,10 @@
 // AXI4 master shared by every bank for fills and write-backs
 //
 // AR and AW each take one bank per cycle in round-robin order into an output register,
-// and every accepted AW queues its bank number so that W beats leave in AW order. R
-// beats pass through a two-entry buffer and B through a register, both routed back by
-// the bank bits of the ID. All AXI outputs come from flops.
+// and every accepted AW queues its bank number so that W beats leave in AW order. AW
+// serves request write-backs ahead of way-walker ones. R beats pass through a two-entry
+// buffer and B through a register, both routed back by the bank bits of the ID. All AXI
+// outputs come from flops.
 module fl2_axi_master
   import fl2_pkg::*;
 (
@@ -108,8 +109,14 @@ module fl2_axi_master
   assign axi.arprot = 3'b000;
 
   // AW, with the bank order kept for W
+  localparam int unsigned PASSES_W = $clog2(WORK_AW_PASSES + 1);
+
   logic aw_load;
   logic aw_take;
+  logic [NUM_BANKS-1:0] aw_request;
+  logic [NUM_BANKS-1:0] aw_walk;
+  logic work_turn;
+  logic [PASSES_W-1:0] work_passed;
   bank_idx_t aw_winner;
   bank_idx_t aw_previous;
   logic awvalid;
@@ -122,8 +129,14 @@ module fl2_axi_master
   logic [W_ORDER_W-1:0] w_order_tail;
   logic w_order_pop;
 
+  // A walker AW waits for at most WORK_AW_PASSES request AWs
+  assign aw_request = banks.aw_valid & ~banks.aw_work;
+  assign aw_walk = banks.aw_valid & banks.aw_work;
+  assign work_turn = aw_walk != '0
+      && (aw_request == '0 || work_passed == PASSES_W'(WORK_AW_PASSES));
+
   assign aw_load   = !awvalid || axi.awready;
-  assign aw_winner = next_bank(banks.aw_valid, aw_previous);
+  assign aw_winner = next_bank(work_turn ? aw_walk : aw_request, aw_previous);
   assign aw_take   = aw_load && |banks.aw_valid && w_order_count != (W_ORDER_W + 1)'(W_ORDER_DEPTH);
 
   always_comb begin
@@ -135,10 +148,16 @@ module fl2_axi_master
     if (!rst_n) begin
       awvalid <= 1'b0;
       aw_previous <= bank_idx_t'(NUM_BANKS - 1);
+      work_passed <= '0;
     end else if (aw_load) begin
       awvalid <= aw_take;
       if (aw_take) begin
         aw_previous <= aw_winner;
+        if (work_turn) begin
+          work_passed <= '0;
+        end else if (aw_walk != '0) begin
+          work_passed <= work_passed + PASSES_W'(1);
+        end
       end
     end
   end

@@ -505,6 +505,9 @@ module fl2_bank
       .wb_beat(wb_beat)
   );
 
+  // Write-back entries that walker work holds
+  logic [WB_ENTRIES-1:0] work_wb;
+
   fl2_victim u_victim (
       .clk(clk),
       .rst_n(rst_n),
@@ -533,10 +536,12 @@ module fl2_bank
       .write_error_event(errors.write_error),
       .lost_valid(lost_insert),
       .lost_line(lost_insert_line),
+      .work(work_wb),
       .aw_valid(mem.aw_valid),
       .aw_ready(mem.aw_ready),
       .aw_id(mem.aw_id),
       .aw_line(mem.aw_line),
+      .aw_work(mem.aw_work),
       .w_valid(mem.w_valid),
       .w_ready(mem.w_ready),
       .w_data(mem.w_data),
@@ -550,7 +555,6 @@ module fl2_bank
   // entries, counting the work operations in P1 and P2. A work MSHR that has no entry yet
   // is counted as if it had one, because its clean step may still need it.
   logic [NUM_MSHRS-1:0] work_mshr_wb;
-  logic [WB_ENTRIES-1:0] work_wb;
   logic work_p1;
   logic [MSHR_COUNT_W:0] work_mshr_count;
   logic [WB_COUNT_W+1:0] work_wb_count;

@@ -53,11 +53,15 @@ module fl2_victim
     output logic lost_valid,
     output line_addr_t lost_line,
 
+    // Entries held by walker work
+    input logic [WB_ENTRIES-1:0] work,
+
     // AXI write channels
     output logic aw_valid,
     input logic aw_ready,
     output wb_idx_t aw_id,
     output line_addr_t aw_line,
+    output logic aw_work,
     output logic w_valid,
     input logic w_ready,
     output beat_data_t w_data,
@@ -139,7 +143,13 @@ module fl2_victim
   end
 
   // AW choice: at most one write per line in flight
+  localparam int unsigned PASSES_W = $clog2(WORK_AW_PASSES + 1);
+
   logic [WB_ENTRIES-1:0] aw_want;
+  logic [WB_ENTRIES-1:0] aw_want_work;
+  logic [WB_ENTRIES-1:0] aw_choice;
+  logic work_turn;
+  logic [PASSES_W-1:0] work_passed;
   logic aw_any;
   wb_idx_t aw_pick;
   wb_idx_t aw_pointer;
@@ -154,12 +164,22 @@ module fl2_victim
         end
       end
     end
+  end
+
+  // Request write-backs go first, and a waiting walker entry gets the AW after
+  // WORK_AW_PASSES of them, so a retirement still ends under heavy write traffic
+  assign aw_want_work = aw_want & work;
+  assign work_turn = aw_want_work != '0
+      && ((aw_want & ~work) == '0 || work_passed == PASSES_W'(WORK_AW_PASSES));
+  assign aw_choice = work_turn ? aw_want_work : aw_want & ~work;
+
+  always_comb begin
     aw_any  = 1'b0;
     aw_pick = '0;
     for (int unsigned k = 0; k < WB_ENTRIES; k++) begin
       wb_idx_t e;
       e = aw_pointer + wb_idx_t'(k);
-      if (aw_want[e] && !aw_any) begin
+      if (aw_choice[e] && !aw_any) begin
         aw_any  = 1'b1;
         aw_pick = e;
       end
@@ -292,6 +312,7 @@ module fl2_victim
       failed <= '0;
       aw_valid <= 1'b0;
       aw_pointer <= '0;
+      work_passed <= '0;
       wq_head <= '0;
       wq_tail <= '0;
       wq_count <= '0;
@@ -334,6 +355,11 @@ module fl2_victim
         aw_valid <= 1'b1;
         aw_sent[aw_pick] <= 1'b1;
         aw_pointer <= aw_pick + wb_idx_t'(1);
+        if (work_turn) begin
+          work_passed <= '0;
+        end else if (aw_want_work != '0) begin
+          work_passed <= work_passed + PASSES_W'(1);
+        end
       end else if (aw_ready) begin
         aw_valid <= 1'b0;
       end
@@ -356,6 +382,7 @@ module fl2_victim
     if (aw_load) begin
       aw_id   <= aw_pick;
       aw_line <= line[aw_pick];
+      aw_work <= work_turn;
     end
     if (wq_push) begin
       wq[wq_tail] <= aw_id;

@@ -18,6 +18,7 @@ interface fl2_mem_bus_if;
   logic [NUM_BANKS-1:0] aw_ready;
   wb_idx_t [NUM_BANKS-1:0] aw_id;
   line_addr_t [NUM_BANKS-1:0] aw_line;
+  logic [NUM_BANKS-1:0] aw_work;
 
   logic [NUM_BANKS-1:0] w_valid;
   logic [NUM_BANKS-1:0] w_ready;
@@ -42,6 +43,7 @@ interface fl2_mem_bus_if;
       output aw_valid,
       output aw_id,
       output aw_line,
+      output aw_work,
       input aw_ready,
       output w_valid,
       output w_data,
@@ -66,6 +68,7 @@ interface fl2_mem_bus_if;
       input aw_valid,
       input aw_id,
       input aw_line,
+      input aw_work,
       output aw_ready,
       input w_valid,
       input w_data,

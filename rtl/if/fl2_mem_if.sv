@@ -21,6 +21,7 @@ interface fl2_mem_if;
   logic aw_ready;
   wb_idx_t aw_id;
   line_addr_t aw_line;
+  logic aw_work;
 
   logic w_valid;
   logic w_ready;
@@ -45,6 +46,7 @@ interface fl2_mem_if;
       output aw_valid,
       output aw_id,
       output aw_line,
+      output aw_work,
       input aw_ready,
       output w_valid,
       output w_data,
@@ -69,6 +71,7 @@ interface fl2_mem_if;
       input aw_valid,
       input aw_id,
       input aw_line,
+      input aw_work,
       output aw_ready,
       input w_valid,
       input w_data,

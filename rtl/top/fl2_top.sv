@@ -327,6 +327,7 @@ module fl2_top
     assign mem_bus.aw_valid[bank] = bank_mem[bank].aw_valid;
     assign mem_bus.aw_id[bank] = bank_mem[bank].aw_id;
     assign mem_bus.aw_line[bank] = bank_mem[bank].aw_line;
+    assign mem_bus.aw_work[bank] = bank_mem[bank].aw_work;
     assign bank_mem[bank].aw_ready = mem_bus.aw_ready[bank];
     assign mem_bus.w_valid[bank] = bank_mem[bank].w_valid;
     assign mem_bus.w_data[bank] = bank_mem[bank].w_data;

@@ -63,6 +63,11 @@ module fl2_axi_master_tb;
   int unsigned reads_done;
   int unsigned writes_done;
 
+  // AW priority of request write-backs over walker ones
+  int unsigned work_passed;
+  int unsigned request_first;
+  int unsigned work_first;
+
   // Memory side state
   typedef struct {
     logic [MEM_ID_W-1:0] id;
@@ -91,7 +96,9 @@ module fl2_axi_master_tb;
     end
     banks.ar_valid = '0;
     banks.aw_valid = '0;
+    banks.aw_work  = '0;
     banks.w_valid  = '0;
+    work_passed = 0;
     banks.r_ready  = '0;
     mem_reads.delete();
     mem_aws.delete();
@@ -115,6 +122,8 @@ module fl2_axi_master_tb;
     checks = 0;
     reads_done = 0;
     writes_done = 0;
+    request_first = 0;
+    work_first = 0;
     traffic = 1'b1;
     reset_all();
 
@@ -141,7 +150,13 @@ module fl2_axi_master_tb;
     end
     $display("axi: %0d banks, %0d reads and %0d writes completed, %0d checks, %0d errors",
              NUM_BANKS, reads_done, writes_done, checks, errors);
+    $display("axi: %0d request AWs went ahead of a walker AW, %0d walker AWs took their turn",
+             request_first, work_first);
     if (reads_done < 100 || writes_done < 100) $fatal(1, "axi: too little traffic");
+    // With one bank there is never a second AW to choose from
+    if (NUM_BANKS > 1 && (request_first < 20 || work_first < 5)) begin
+      $fatal(1, "axi: too few AWs of both kinds offered together");
+    end
     if (errors != 0) $fatal(1, "axi: FAIL");
     $display("axi: PASS");
     $finish;
@@ -150,6 +165,7 @@ module fl2_axi_master_tb;
   // Bank models: sample the last edge's handshakes, then drive the next cycle
   always @(posedge clk) begin
     if (rst_n) begin
+      check_aw_priority();
       for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
         ar_taken[bank] = banks.ar_valid[bank] && banks.ar_ready[bank];
         aw_taken[bank] = banks.aw_valid[bank] && banks.aw_ready[bank];
@@ -195,6 +211,36 @@ module fl2_axi_master_tb;
     end
   end
 
+  // A request AW goes first unless a walker AW has already waited for WORK_AW_PASSES
+  // request AWs, and a walker AW goes first only then
+  function automatic void check_aw_priority();
+    bit request_waiting;
+    bit work_waiting;
+    int taken;
+    request_waiting = 1'b0;
+    work_waiting = 1'b0;
+    taken = -1;
+    for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+      if (banks.aw_valid[bank] && banks.aw_work[bank]) work_waiting = 1'b1;
+      if (banks.aw_valid[bank] && !banks.aw_work[bank]) request_waiting = 1'b1;
+      if (banks.aw_valid[bank] && banks.aw_ready[bank]) taken = int'(bank);
+    end
+    if (taken < 0) return;
+    if (banks.aw_work[taken]) begin
+      expect_true(!request_waiting || work_passed == WORK_AW_PASSES, $sformatf(
+                  "walker AW of bank %0d taken after %0d request AWs while a request AW waited",
+                  taken, work_passed));
+      if (request_waiting) work_first++;
+      work_passed = 0;
+    end else if (work_waiting) begin
+      expect_true(work_passed < WORK_AW_PASSES, $sformatf(
+                  "request AW of bank %0d taken after %0d had passed a waiting walker AW", taken,
+                  work_passed));
+      request_first++;
+      work_passed++;
+    end
+  endfunction
+
   always @(negedge clk) begin
     if (rst_n) begin
       for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
@@ -218,6 +264,7 @@ module fl2_axi_master_tb;
             banks.aw_valid[bank] = 1'b1;
             banks.aw_id[bank] = entry;
             banks.aw_line[bank] = line_addr_t'({$urandom, bank[1:0]});
+            banks.aw_work[bank] = $urandom_range(1) == 0;
             write_busy[bank][entry] = 1'b1;
           end
         end
