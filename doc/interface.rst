@@ -1698,8 +1698,13 @@ and an accepted one clears ``done``, ``rejected`` and ``error`` of its own
 status register.
 
 Retirement takes the way out of allocation for every core at once, without
-changing ``MASK_ACTIVE``. The way walker of every bank then visits every set
-of the way. A valid line there is back-invalidated with CleanInvalid, written
+changing ``MASK_ACTIVE``. Every bank leaves the way out of victim choice from
+the cycle after the RETIRE write (the rising edge with PSEL, PENABLE, PWRITE
+and PREADY high). A request can therefore allocate a line in the retiring way
+only if its AR or AW handshake was at least two rising edges before that write.
+Such a request may fill the way much later, after NACKs or a slow memory read.
+The rule is the same for every allocating request, MakeUnique and WriteNoSnoop
+included. The way walker of every bank then visits every set of the way. A valid line there is back-invalidated with CleanInvalid, written
 to memory if it is L2-dirty or an L1 passes dirty data, and invalidated.
 ``RETIRED`` and ``done`` are set when every bank has finished, which includes
 the B of every write the walk made. A retirement is rejected if a retirement
