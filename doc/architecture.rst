@@ -464,10 +464,19 @@ each, round-robin, into output registers, and every AXI output comes from a
 flop. Each accepted AW queues its bank number in a four-deep W order queue,
 so W beats leave in AW order, and W may appear before its AW handshake as
 AXI allows. R beats go back through a two-entry buffer and B through a
-register, so they reach the bank one cycle after their AXI handshake. The
-plan serves request-driven traffic ahead of the way walker here, which is not
-built yet, so walker write-backs compete with request write-backs
-round-robin.
+register, so they reach the bank one cycle after their AXI handshake.
+
+Request-driven write-backs go ahead of the way walker's on AW, at two points.
+``fl2_victim`` marks the entries that walker work holds and picks a request
+entry first, and each bank tells the master whether its AW comes from the
+walker (``aw_work``), so the master picks among request AWs first. A walker
+write-back must not starve, because the retirement limit counts its B. Each
+of the two arbiters therefore counts the request AWs it lets pass while a
+walker AW waits, and after ``WORK_AW_PASSES`` (4) of them the walker AW goes
+next. For example, with banks 0 and 1 streaming victim write-backs and bank 2
+offering a retirement write-back, the master sends four request AWs and then
+bank 2's. W beats follow AW order as before, so the priority carries over to
+the W channel, which is what a fully dirty retirement loads most.
 
 ECC
 ---
@@ -714,12 +723,35 @@ eviction lands only in the write-back entry, so a clean would leave a stale
 L2 copy marked clean. The clean steps already keep a write that merges after
 the copy for memory as L2-dirty data.
 
-Revisits go into a queue of four in the walker, which is served once the
-sequence is done or the queue is full. A visit is therefore repeated after
-the fill, eviction or snoop that held the way has ended, and a line that
-landed in a retiring way after the walk started is removed by the repeat. The
-walk ends when the sequence and the queue are empty and every work MSHR has
-retired. ``fl2_reconfig`` then sets ``RETIRED`` or the maintenance status.
+Revisits go into a queue of four in the walker. A visit is therefore
+repeated after the fill, eviction or snoop that held the way has ended, and a
+line that landed in a retiring way after the walk started is removed by the
+repeat. The walk ends when the sequence and the queue are empty and every
+work MSHR has retired. ``fl2_reconfig`` then sets ``RETIRED`` or the
+maintenance status.
+
+A repeat alone does not bound the walk. An MSHR that ends hands its line to
+the next waiter, so cores that keep asking for one line (say three cores
+taking turns with ReadUnique) keep the way held at every cycle, and every
+repeat finds it held again. We therefore let the walker queue up behind the
+transaction like a request. The entry at the head of the revisit queue is
+the walker's claim (``walk_claim``). When the MSHR holding that entry ends,
+or releases a reservation it made for merged readers or a woken waiter, it
+keeps the line for the walker (``walk_kept``) instead of handing it on. The
+line stays reserved, so new requests for it are NACKed as line waiters and
+victim choice leaves the way alone. A kept line makes the walker serve its
+queue ahead of the sequence. The visit then takes the MSHR over, with its
+waiters, when it needs one, or releases it to the next waiter when it does
+not. A by-address claim names the line, and a set/way claim names the set
+and way and is kept only while the MSHR still occupies that way. A held
+visit therefore waits for the transaction holding its entry, plus those
+already reserved to follow it, and never for a request that arrives later.
+``fl2_mshr_sva`` checks that a kept line belongs to no port and is taken or
+released within 4,000 cycles.
+
+The queue is served once the sequence is done, the queue is full or a line
+is kept. Otherwise the sequence goes on, so a slow fill in one set does not
+stop the walk of the others.
 
 The bank keeps the internal pool. It counts the work MSHRs, the write-back
 entries that internal work holds, and the work MSHRs that may still need an

@@ -9,7 +9,8 @@ rows B1 to B6. Rows C1 and C2 come from a later read of the landed block
 against ACE and the interface specification, and C3 from a bank unit random
 test run while C1 was fixed. Rows D1 and D2 come from working cases through
 the design of the way walker and the reconfiguration engine on paper before
-their RTL. Every fix below is part of the current
+their RTL, and D3 and D4 from a later pass over the landed walker, where D3
+was found by reasoning and D4 while its fix was built. Both change the plan. Every fix below is part of the current
 architecture, and two of them (B2 and B5) replace parts of earlier fixes (A3
 and A15). Some of the fixes belong to features that are not built yet, and
 the last column says which. Rows E1 to E5 were found while the error
@@ -277,6 +278,30 @@ already handled, not built yet or still open.
      - While a commit is busy a retirement must leave every core a way
        under both the old and the new masks.
      - Fixed, register unit test
+   * - D3
+     - Three cores take turns asking for X with ReadUnique while the way of
+       X is retired. Each request snoops the last owner under an MSHR, and
+       when that MSHR ends it hands X to the next waiter. The walker's visit
+       to the set finds the way held at every repeat, so the retirement
+       does not end while the cores keep going.
+     - Unbounded retirement
+     - The oldest repeated visit of a bank claims its entry. The MSHR
+       holding it keeps the line for the walker when it ends, new requests
+       wait behind the visit as line waiters, and the visit takes the MSHR
+       over with its waiters or releases it.
+     - Fixed, bank unit ``walk_busy_line``, and ``fl2_mshr_sva`` bounds
+       the time a line is kept for the walker
+   * - D4
+     - The plan serves request-driven AXI traffic ahead of the way walker.
+       Taken strictly, banks that keep streaming victim write-backs hold a
+       retirement's write-backs off AW for as long as they stream, and the
+       retirement cannot end.
+     - Unbounded retirement
+     - Request write-backs go first, but a waiting walker write-back takes
+       the next AW after four request AWs, in its bank and again in the
+       AXI master.
+     - Fixed, AXI unit test (exact order against a reference count),
+       ``make perf-retire``
    * - V1
      - The case files replay the counterexamples of the protocol models, but
        the case format could not set allocation masks, so the cases that

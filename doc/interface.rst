@@ -1030,6 +1030,10 @@ transaction has ended.
 * An AR for a line is not issued while a write-back of that line is pending,
   from the creation of the write-back entry until its B.
 * W beats follow AW order without interleaving.
+* Write-backs caused by requests (victims, CleanShared, CleanInvalid) go out
+  ahead of the way walker's. A walker write-back that waits lets at most
+  four request write-backs of its bank, and then at most four at the AXI4
+  master, go before it.
 * ``mem_rready`` and ``mem_bready`` may be low at times. The memory must
   accept W beats before or after their AW, as in AXI.
 
@@ -1746,7 +1750,13 @@ Each visit is one pipeline operation in its bank, at most one every
 ``WALK_RATE`` cycles. A visit that finds its entry held or reserved by a
 transaction (a miss whose fill will land in the way, an eviction, a snoop, a
 waiter's reservation) is repeated later, so a line that lands in a retiring
-way after the walk started is still removed. A visit that finds a tag
+way after the walk started is still removed. The walker waits in line like a
+request. Once a repeated visit is the oldest one waiting in its bank, the
+transaction holding its entry, and any request already reserved to follow it,
+end as usual, and the entry then goes to the walker ahead of every request
+that asked for the line later. Requests for that line are NACKed and retried
+meanwhile. So a line that the cores keep busy delays a walk only by the
+transactions on it when the walker queued, never without bound. A visit that finds a tag
 double-bit error in its entry leaves the entry alone, because its address is
 unknown. Walks take at most ``INTERNAL_MSHRS`` MSHRs and half of the
 write-back entries of a bank. A retirement of the large build visits 64 sets

@@ -425,11 +425,17 @@ module fl2_bank
   logic lost_insert;
   line_addr_t lost_insert_line;
 
+  // Walker claim on the line at the head of its revisit queue
+  walk_claim_t walk_claim;
+  logic walk_ready;
+
   fl2_mshr u_mshr (
       .clk(clk),
       .rst_n(rst_n),
       .query_line(query_line),
       .query_cam(query_cam),
+      .walk_claim(walk_claim),
+      .walk_ready(walk_ready),
       .p0_partial(p0_partial),
       .p1_valid(p1_valid),
       .p1_set(line_set(p1_op.line)),
@@ -617,6 +623,8 @@ module fl2_bank
       .result(p2_walk),
       .revisit(p2_walk_revisit),
       .work_pending(work_mshrs != '0),
+      .claim(walk_claim),
+      .claim_ready(walk_ready),
       .range_first(walk_first),
       .range_last(walk_last),
       .busy(walk_busy)

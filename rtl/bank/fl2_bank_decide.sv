@@ -109,15 +109,21 @@ module fl2_bank_decide
 
   // Walker visits
   way_idx_t walk_way;
+  logic walk_kept;
   logic walk_held;
   op_e walk_opcode;
   logic work_mshr;
 
   assign walk_way = p1_op.by_line ? hit_way : p1_op.way;
+  // An MSHR that kept its entry for the walker is taken over by the visit, or released
+  // when the visit needs no MSHR
+  assign walk_kept = !p1_op.by_line ? p1_cam.walk_ways[p1_op.way]
+      && p1_cam.walk_way == p1_op.way : p1_cam.line_hit && p1_cam.line_walk;
   // A reserved way may still be invalid while its fill is on the way, and a line that
   // an MSHR is filling may not be in the tags yet, so both count as held
-  assign walk_held = !p1_op.by_line ? p1_cam.set_ways[p1_op.way]
-      : p1_cam.line_hit || p1_cam.victim_hit || (hit && p1_cam.set_ways[hit_way]);
+  assign walk_held = !p1_op.by_line ? p1_cam.set_ways[p1_op.way] && !walk_kept
+      : (p1_cam.line_hit && !walk_kept) || p1_cam.victim_hit
+        || (hit && p1_cam.set_ways[hit_way] && !walk_kept);
   assign work_mshr = p1_op.pass == PASS_COMPLETE && work_mshrs[p1_op.mshr];
 
   always_comb begin
@@ -519,9 +525,13 @@ module fl2_bank_decide
             n_mcmd.cmd = MCMD_ALLOC;
             n_mcmd.alloc.snoop_targets = snoop_targets;
             n_mcmd.alloc.snoop_owner = entry_owner;
+            n_mcmd.alloc.takeover = walk_kept;
+            n_mcmd.idx = p1_op.by_line ? p1_cam.line_idx : p1_cam.walk_idx;
           end else if (walk_op && walk_present && walk_opcode != OP_MAKE_INVALID && entry.dirty)
               begin
             n_mcmd.cmd = MCMD_ALLOC;
+            n_mcmd.alloc.takeover = walk_kept;
+            n_mcmd.idx = p1_op.by_line ? p1_cam.line_idx : p1_cam.walk_idx;
             n_mcmd.alloc.clean_wb = 1'b1;
             n_read = 1'b1;
             n_wb.valid = 1'b1;
@@ -538,6 +548,11 @@ module fl2_bank_decide
           end else if (p1_op.work == WORK_SCRUB && !p1_op.by_line) begin
             // A scrub read only reads its way, and the bank makes any correction write
             n_read = 1'b1;
+          end
+
+          if (walk_op && walk_kept && n_mcmd.cmd == MCMD_NONE) begin
+            n_mcmd.cmd = MCMD_RELEASE;
+            n_mcmd.idx = p1_op.by_line ? p1_cam.line_idx : p1_cam.walk_idx;
           end
         end
 

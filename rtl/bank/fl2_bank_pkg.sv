@@ -118,7 +118,20 @@ package fl2_bank_pkg;
     way_mask_t set_ways;
     logic set_any;
     mshr_idx_t set_idx;
+    logic line_walk;
+    way_mask_t walk_ways;
+    mshr_idx_t walk_idx;
+    way_idx_t walk_way;
   } cam_t;
+
+  // Revisit at the head of the walker queue. The MSHR that holds its entry keeps the
+  // line for the walker when it ends, rather than handing it to the next waiter.
+  typedef struct packed {
+    logic valid;
+    logic by_line;
+    line_addr_t line;
+    way_idx_t way;
+  } walk_claim_t;
 
   // What a completion or merge pass knows about its MSHR
   typedef struct packed {

@@ -10,6 +10,10 @@ module fl2_mshr
     input line_addr_t query_line,
     output cam_t query_cam,
 
+    // Way walker claim
+    input walk_claim_t walk_claim,
+    output logic walk_ready,
+
     // Internal passes
     input logic p0_partial,
     input logic p1_valid,
@@ -90,6 +94,8 @@ module fl2_mshr
       .rst_n(rst_n),
       .query_line(query_line),
       .query_cam(query_cam),
+      .walk_claim(walk_claim),
+      .walk_ready(walk_ready),
       .p1_valid(p1_valid),
       .p1_set(p1_set),
       .p2_valid(p2_valid),

@@ -4,7 +4,8 @@
 // reserved and, during an eviction, the victim line. Requests that find the line busy
 // are NACKed and recorded as waiters. When the transaction retires, the next waiter
 // in round-robin order and every merged reader are woken and the line stays reserved
-// for them until they come back.
+// for them until they come back. An entry that the way walker has claimed is kept for
+// the walker instead, and its waiters wait on behind the walker's visit.
 module fl2_mshr_entries
   import fl2_pkg::*;
   import fl2_bank_pkg::*;
@@ -15,6 +16,10 @@ module fl2_mshr_entries
     // Lookup in P0
     input line_addr_t query_line,
     output cam_t query_cam,
+
+    // Way walker claim
+    input walk_claim_t walk_claim,
+    output logic walk_ready,
 
     // Internal passes
     input logic p1_valid,
@@ -120,6 +125,7 @@ module fl2_mshr_entries
   core_mask_t error_ports[NUM_MSHRS];
   core_mask_t way_waiters[NUM_MSHRS];
   logic [NUM_MSHRS-1:0] way_wake_due;
+  logic [NUM_MSHRS-1:0] walk_kept;
 
   // Lookup
   always_comb begin
@@ -151,6 +157,14 @@ module fl2_mshr_entries
           query_cam.set_any = 1'b1;
           query_cam.set_idx = mshr_idx_t'(m);
         end
+      end
+      if (walk_kept[m] && line[m] == query_line) begin
+        query_cam.line_walk = 1'b1;
+      end
+      if (walk_kept[m] && line_set(line[m]) == line_set(query_line)) begin
+        if (way_valid[m]) query_cam.walk_ways[way[m]] = 1'b1;
+        query_cam.walk_idx = mshr_idx_t'(m);
+        query_cam.walk_way = way[m];
       end
     end
   end
@@ -336,11 +350,27 @@ module fl2_mshr_entries
   assign ci = cmd.idx;
   assign cmd_port = core_mask_t'(1) << cmd.port;
   assign picked = pick_waiter(line_waiters[ci], wake_pointer);
+
+  // Walker claim on the entry of this command. A set/way claim names the way, so it
+  // only matters while the entry keeps that way after the command.
+  logic keeps_way;
+  logic claimed;
+  logic walk_keep;
+
+  assign keeps_way = (cmd.cmd == MCMD_RETIRE || (cmd.cmd == MCMD_MERGE_DONE
+      && stage_merge.standalone)) ? !cmd.error && !drain[ci]
+      && !(op[ci] inside {OP_CLEAN_INVALID, OP_MAKE_INVALID}) : way_valid[ci];
+  assign claimed = walk_claim.valid && !walk_kept[ci] && (walk_claim.by_line
+      ? line[ci] == walk_claim.line
+      : line_set(line[ci]) == line_set(walk_claim.line) && way[ci] == walk_claim.way
+        && keeps_way);
+
   // Merged readers, or the write an MSHR prepared a line for, go first and alone
-  assign retire_pick = (merged_ports[ci] != '0) ? '0 : picked;
+  assign retire_pick = (merged_ports[ci] != '0 || claimed) ? '0 : picked;
   assign retire_reserve = reserved_ports[ci] | merged_ports[ci] | retire_pick;
   assign retire_wake = merged_ports[ci] | retire_pick | way_waiters[ci];
   assign release_left = reserved_ports[ci] & ~cmd_port;
+  assign walk_keep = claimed && retire_reserve == '0;
 
   logic retire_now;
   logic set_release;
@@ -435,6 +465,7 @@ module fl2_mshr_entries
       for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
         state[m] <= M_FREE;
         way_valid[m] <= 1'b0;
+        walk_kept[m] <= 1'b0;
         miss[m] <= 1'b0;
         victim[m] <= 1'b0;
         victim_wb[m] <= 1'b0;
@@ -566,6 +597,7 @@ module fl2_mshr_entries
           pass_busy[ci] <= 1'b0;
           merged_ports[ci] <= cmd.alloc.prep ? cmd_port : '0;
           error_ports[ci] <= '0;
+          walk_kept[ci] <= 1'b0;
           if (cmd.alloc.takeover) begin
             reserved_ports[ci] <= reserved_ports[ci] & ~cmd_port;
           end else begin
@@ -595,8 +627,17 @@ module fl2_mshr_entries
         MCMD_RELEASE: begin
           reserved_ports[ci] <= release_left;
           error_ports[ci] <= error_ports[ci] & ~cmd_port;
-          if (state[ci] == M_RESERVED && release_left == '0) begin
+          if (state[ci] == M_RESERVED && release_left == '0 && claimed) begin
             way_wake_due[ci] <= 1'b0;
+            wake_valid <= way_waiters[ci] != '0;
+            wake.ports <= way_waiters[ci];
+            wake.mshr <= ci;
+            way_waiters[ci] <= '0;
+            line_waiters[ci] <= line_waiters[ci] & ~way_waiters[ci];
+            walk_kept[ci] <= 1'b1;
+          end else if (state[ci] == M_RESERVED && release_left == '0) begin
+            way_wake_due[ci] <= 1'b0;
+            walk_kept[ci] <= 1'b0;
             // Hand the line to the next waiter, or free it
             wake_valid <= (picked | way_waiters[ci]) != '0;
             wake.ports <= picked | way_waiters[ci];
@@ -652,7 +693,8 @@ module fl2_mshr_entries
         if (retire_pick != '0) begin
           wake_pointer <= wake_pointer + core_idx_t'(1);
         end
-        if (retire_reserve != '0) begin
+        walk_kept[ci] <= walk_keep;
+        if (retire_reserve != '0 || walk_keep) begin
           state[ci] <= M_RESERVED;
           reserved_ports[ci] <= retire_reserve;
           error_ports[ci] <= cmd.error ? merged_ports[ci] : '0;
@@ -668,6 +710,8 @@ module fl2_mshr_entries
       end
     end
   end
+
+  assign walk_ready = walk_kept != '0;
 
   // Memory read request payload
   always_ff @(posedge clk) begin

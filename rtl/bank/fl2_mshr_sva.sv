@@ -19,6 +19,7 @@ module fl2_mshr_sva
     input core_mask_t way_waiters[NUM_MSHRS],
     input core_mask_t merged_ports[NUM_MSHRS],
     input core_mask_t reserved_ports[NUM_MSHRS],
+    input logic [NUM_MSHRS-1:0] walk_kept,
     input logic wake_valid,
     input core_mask_t wake_ports,
     input mshr_idx_t wake_mshr,
@@ -94,6 +95,25 @@ module fl2_mshr_sva
     else $error("free MSHR %0d still has waiters or a reservation", m);
   end
 
+  // A line kept for the walker belongs to no port, and the walker reaches it within
+  // WALK_KEEP_LIMIT cycles, because a kept line makes the walker serve its revisit queue
+  localparam int unsigned WALK_KEEP_LIMIT = 4000;
+
+  for (genvar m = 0; m < NUM_MSHRS; m++) begin : gen_walk_kept
+    int unsigned kept_cycles;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !walk_kept[m]) kept_cycles <= 0;
+      else kept_cycles <= kept_cycles + 1;
+    end
+
+    assert property (walk_kept[m] |-> state[m] == M_RESERVED && reserved_ports[m] == '0)
+    else $error("MSHR %0d kept for the walker is not reserved for it alone", m);
+
+    assert property (kept_cycles < WALK_KEEP_LIMIT)
+    else $error("MSHR %0d kept for the walker for %0d cycles", m, kept_cycles);
+  end
+
   // A woken port replays all its requests NACKed on that MSHR, so no line-waiter bit of
   // it may survive the wake there. Such a bit could later reserve the line for nobody.
   assert property (wake_valid |-> (line_waiters[wake_mshr] & wake_ports) == '0)
@@ -130,6 +150,7 @@ bind fl2_mshr_entries fl2_mshr_sva u_mshr_sva (
     .way_waiters(way_waiters),
     .merged_ports(merged_ports),
     .reserved_ports(reserved_ports),
+    .walk_kept(walk_kept),
     .wake_valid(wake_valid),
     .wake_ports(wake.ports),
     .wake_mshr(wake.mshr),

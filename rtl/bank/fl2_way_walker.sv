@@ -3,9 +3,10 @@
 // A walk visits one entry, every set of one way, every set and way, or the lines of an
 // address range that fall in this bank, and sends one work operation per visit at most
 // every WALK_RATE cycles (8 at least). P2 tells us whether a visit found its way held
-// by a transaction, and such visits go to a small revisit queue that is served once the
-// sequence is done or the queue is full. The walk ends when the sequence and the queue
-// are empty and every MSHR the walk took has retired.
+// by a transaction, and such visits go to a small revisit queue. The MSHR holding the
+// entry at the head of the queue keeps it for us when it ends, and the queue is served
+// once the sequence is done, the queue is full or such an entry is waiting. The walk
+// ends when the sequence and the queue are empty and every MSHR it took has retired.
 module fl2_way_walker
   import fl2_pkg::*;
   import fl2_bank_pkg::*;
@@ -29,6 +30,10 @@ module fl2_way_walker
     input logic result,
     input logic revisit,
     input logic work_pending,
+
+    // Claim on the entry at the head of the revisit queue
+    output walk_claim_t claim,
+    input logic claim_ready,
 
     output line_addr_t range_first,
     output line_addr_t range_last,
@@ -114,7 +119,7 @@ module fl2_way_walker
   logic   has_visit;
   visit_t visit;
 
-  assign from_queue = !queue_empty && (sequence_done || queue_full);
+  assign from_queue = !queue_empty && (sequence_done || queue_full || claim_ready);
   assign has_visit = !sequence_done || !queue_empty;
   assign visit = from_queue ? queue[queue_head] : sequence_visit;
   assign queue_pop = grant && from_queue;
@@ -207,6 +212,11 @@ module fl2_way_walker
       queue[queue_tail] <= issued;
     end
   end
+
+  assign claim.valid = busy && !queue_empty;
+  assign claim.by_line = scope == WALK_RANGE;
+  assign claim.line = queue[queue_head].line;
+  assign claim.way = queue[queue_head].way;
 
   assign range_first = first_line;
   assign range_last  = last_line;

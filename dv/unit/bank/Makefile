@@ -8,7 +8,7 @@ JOBS ?= 4
 DIRECTED_TESTS := read_miss_hit write_hit_miss evict_dirty merge_read_shared nack_wake \
   victim_reserved snoop_write_back evict_crossing_write clean_owner clean_after_evict \
   clean_unique_lost fill_error commit_victim throughput clean_shared_owner way_wait \
-  retire_fill retire_walk maint_clean maint_range \
+  retire_fill retire_walk walk_busy_line maint_clean maint_range \
   evict_victim_holder data_double_error merge_before_snoop_data
 DIRECTED_SEEDS := 1 2
 RANDOM_TESTS := random random_narrow random_private random_reset

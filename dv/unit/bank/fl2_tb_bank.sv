@@ -1146,6 +1146,79 @@ module fl2_tb_bank;
     $display("MEASURE retire_fill cycles=%0d revisits=%0d", took, walk_revisits);
   endtask
 
+  // Cycles in which an MSHR kept its line for the walker
+  longint unsigned walk_kept_cycles;
+
+  always @(posedge clk) begin
+    if (!rst_n) walk_kept_cycles <= 0;
+    else if (u_bank.u_mshr.u_entries.walk_kept != '0) walk_kept_cycles <= walk_kept_cycles + 1;
+  end
+
+  // Traffic of walk_busy_line, shared with its forked process
+  bit busy_traffic;
+  longint unsigned busy_served;
+
+  // Every core keeps asking for one line with ReadUnique while its way is retired. Each
+  // request snoops the last owner, so an MSHR holds the line at every cycle and hands
+  // it to the next waiter when it ends, unless the walker has claimed it.
+  task automatic test_walk_busy_line();
+    way_mask_t [NUM_CORES-1:0] masks;
+    line_addr_t busy;
+    int unsigned retire_way;
+    int id;
+    longint took;
+    longint unsigned served_at_walk_end;
+    retire_way = 3;
+    busy = line_at(12'h2A1, 21);
+    masks = all_ways();
+    masks[0] = one_way(retire_way) | one_way(6);
+    commit(masks);
+    run(0, OP_READ_UNIQUE, busy, id);
+    expect_true(model.find_way(busy) == int'(retire_way), "busy line not placed in the way to retire");
+    commit(all_ways());
+    for (int unsigned core = 0; core < NUM_CORES; core++) begin
+      model.snoop_delay_min[core] = 20;
+      model.snoop_delay_max[core] = 40;
+    end
+
+    busy_traffic = 1'b1;
+    busy_served = 0;
+    fork
+      begin
+        int ids[NUM_CORES];
+        foreach (ids[core]) ids[core] = -1;
+        while (busy_traffic) begin
+          for (int unsigned core = 0; core < NUM_CORES; core++) begin
+            if (ids[core] >= 0 && model.requests[ids[core]].phase == REQ_DONE) begin
+              busy_served++;
+              ids[core] = -1;
+            end
+            if (ids[core] < 0 && model.l1_state(core, busy) == L1_I
+                && model.line_request(core, busy) < 0) begin
+              ids[core] = model.issue(core, OP_READ_UNIQUE, busy);
+            end
+          end
+          @(posedge clk);
+        end
+      end
+    join_none
+    cycles(200);
+    walk(WORK_RETIRE, WALK_WAY, retire_way, 0, '0, '1, took, 8000);
+    served_at_walk_end = busy_served;
+    cycles(400);
+    expect_true(busy_served > served_at_walk_end + 2,
+                "the busy line stopped being served after the walk");
+    busy_traffic = 1'b0;
+    drain();
+
+    expect_true(walk_revisits > 0, "the walker never found the busy line held");
+    expect_true(walk_kept_cycles > 0, "no MSHR kept the busy line for the walker");
+    expect_true(valid_in_way(retire_way) == 0, "retired way still holds a line");
+    expect_true(model.find_way(busy) != int'(retire_way), "busy line left in the retired way");
+    $display("MEASURE walk_busy_line cycles=%0d revisits=%0d kept=%0d served=%0d", took,
+             walk_revisits, walk_kept_cycles, busy_served);
+  endtask
+
   // Retirement under random traffic, then more traffic with the way out of use
   task automatic test_retire_walk();
     int unsigned retire_way;
@@ -1408,6 +1481,7 @@ module fl2_tb_bank;
       "random_reset": test_random_reset();
       "retire_fill": test_retire_fill();
       "retire_walk": test_retire_walk();
+      "walk_busy_line": test_walk_busy_line();
       "maint_clean": test_maint_clean();
       "maint_range": test_maint_range();
       default: tb_error($sformatf("unknown test %s", test_name));

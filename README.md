@@ -65,7 +65,9 @@ The build is selected by the file list: `rtl/fl2_large.f`, `rtl/fl2_small.f` or
 - Run-time allocation masks per core with a validated commit.
 - Way retirement under traffic, recommissioning, and set/way or address-range
   clean, invalidate and clean-and-invalidate, run by a way walker in every
-  bank through the pipeline at a programmable rate.
+  bank through the pipeline at a programmable rate. A walker visit that finds its line
+  busy queues behind the transaction on it like a request, and request write-backs go
+  ahead of the walker's on AXI with a bounded wait for the walker.
 - IHP SG13G2 SRAM macros behind two RAM wrappers (`fl2_sram_1p`, `fl2_sram_2p`).
 - APB register block with identification, status, masks, commit, retirement, maintenance,
   interrupt, error log, lost-line, scrubber and unsupported-request registers, and a C
@@ -170,9 +172,7 @@ but do not fail it. The other known issues are:
 
 | issue | reason |
 |---|---|
-| AXI priority of request traffic over way-walker write-backs | not built, walker and request write-backs share the AW channel round-robin |
 | fills into a retiring way during the walk | `test_walker_fill` finds lines that a core filled into the retiring way while the walker passed still valid in that way after the retirement ends, with no back-invalidation of the core that holds them; the cause (the revisit of a set whose fill was outstanding, or the test) has not been analysed |
-| way walker on a line that transactions keep busy | a visit that finds its way held is repeated but never waits in line like a request, so a line that is held again at every repeat could delay the end of a walk without bound (found by reasoning, no test) |
 | refetch of a clean line after a data double-bit error | not built yet, such a read or partial write is answered SLVERR (`test_ecc_double_clean_data`, `test_partial_write_ecc`) |
 | double-bit error found by the scrubber in a clean line | only logged, so the line stays and the next demand read is answered SLVERR until the refetch is built (found by reasoning, no test) |
 | corrected copies | each bank keeps one corrected copy for its correction pass, so a line with a single-bit error found while the copy is taken is corrected on a later read |
