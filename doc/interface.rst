@@ -1031,9 +1031,10 @@ transaction has ended.
   from the creation of the write-back entry until its B.
 * W beats follow AW order without interleaving.
 * Write-backs caused by requests (victims, CleanShared, CleanInvalid) go out
-  ahead of the way walker's. A walker write-back that waits lets at most
-  four request write-backs of its bank, and then at most four at the AXI4
-  master, go before it.
+  ahead of the way walker's. Two arbiters apply this rule, one in each bank
+  over its own entries and one in the AXI4 master over the banks. While a
+  walker write-back waits at an arbiter, that arbiter lets at most four
+  request write-backs pass before it grants a walker write-back.
 * ``mem_rready`` and ``mem_bready`` may be low at times. The memory must
   accept W beats before or after their AW, as in AXI.
 

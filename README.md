@@ -172,7 +172,6 @@ but do not fail it. The other known issues are:
 
 | issue | reason |
 |---|---|
-| fills into a retiring way during the walk | `test_walker_fill` finds lines that a core filled into the retiring way while the walker passed still valid in that way after the retirement ends, with no back-invalidation of the core that holds them; the cause (the revisit of a set whose fill was outstanding, or the test) has not been analysed |
 | refetch of a clean line after a data double-bit error | not built yet, such a read or partial write is answered SLVERR (`test_ecc_double_clean_data`, `test_partial_write_ecc`) |
 | double-bit error found by the scrubber in a clean line | only logged, so the line stays and the next demand read is answered SLVERR until the refetch is built (found by reasoning, no test) |
 | corrected copies | each bank keeps one corrected copy for its correction pass, so a line with a single-bit error found while the copy is taken is corrected on a later read |
