@@ -9,9 +9,9 @@ rows B1 to B6. Rows C1 and C2 come from a later read of the landed block
 against ACE and the interface specification, and C3 from a bank unit random
 test run while C1 was fixed. Rows D1 and D2 come from working cases through
 the design of the way walker and the reconfiguration engine on paper before
-their RTL, and D3 and D4 from a later pass over the landed walker, where D3
-was found by reasoning and D4 while its fix was built. Both change the plan. Every fix below is part of the current
-architecture, and two of them (B2 and B5) replace parts of earlier fixes (A3
+their RTL, and D3 and D4 from a later pass over the landed walker (D3 by
+reasoning, D4 while the AXI priority was built). Both change the plan. Every
+fix below is part of the current architecture, and two of them (B2 and B5) replace parts of earlier fixes (A3
 and A15). Some of the fixes belong to features that are not built yet, and
 the last column says which. Rows E1 to E5 were found while the error
 handling, the scrubber and the lost-line list were designed. They were worked
@@ -300,8 +300,9 @@ already handled, not built yet or still open.
      - Request write-backs go first, but a waiting walker write-back takes
        the next AW after four request AWs, in its bank and again in the
        AXI master.
-     - Fixed, AXI unit test (exact order against a reference count),
-       ``make perf-retire``
+     - Fixed, AXI unit test (exact order against a reference count). The
+       retirement limit still holds in ``make perf-retire``, whose traffic
+       writes nothing, so it does not exercise the priority.
    * - V1
      - The case files replay the counterexamples of the protocol models, but
        the case format could not set allocation masks, so the cases that
