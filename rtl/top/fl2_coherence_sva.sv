@@ -1,6 +1,7 @@
 // Coherence invariants of one watched line, bound into fl2_top
 //
-// We watch the line of the first request accepted after reset and follow, from the ACE
+// We watch the line of one request accepted after reset (the first, unless the plusarg
+// coherence_pick numbers another) and follow, from the ACE
 // ports alone, the most each core may hold of it: a read response grants Shared or
 // Unique at its first beat, and a snoop answer, a WriteBack, an Evict or a request that
 // an L1 may only send from Invalid takes it away. The L2 tag entry of the line is
@@ -68,9 +69,26 @@ module fl2_coherence_sva
   assign ac_fire = ace_acvalid & ace_acready;
   assign cr_fire = ace_crvalid & ace_crready;
 
+  // Request whose line is watched, counted from 0 at reset
+  localparam int unsigned SEEN_W = 16;
+
+`ifdef VERILATOR
+  logic [SEEN_W-1:0] pick;
+
+  initial begin
+    int unsigned value;
+    if ($value$plusargs("coherence_pick=%d", value)) pick = SEEN_W'(value);
+    else pick = '0;
+  end
+`else
+  localparam logic [SEEN_W-1:0] pick = '0;
+`endif
+
   // Watched line
   logic watch_valid_q;
   line_addr_t watch_line_q;
+  logic [SEEN_W-1:0] seen_q;
+  logic [SEEN_W-1:0] accepted;
   logic first_valid;
   line_addr_t first_line;
   line_addr_t watch_line;
@@ -78,7 +96,9 @@ module fl2_coherence_sva
   always_comb begin
     first_valid = 1'b0;
     first_line  = '0;
+    accepted    = '0;
     for (int core = int'(NUM_CORES) - 1; core >= 0; core--) begin
+      accepted = accepted + SEEN_W'(aw_fire[core]) + SEEN_W'(ar_fire[core]);
       if (aw_fire[core]) begin
         first_valid = 1'b1;
         first_line  = addr_line(ace_awaddr[core]);
@@ -90,15 +110,20 @@ module fl2_coherence_sva
     end
   end
 
+  // Requests accepted in the same cycle count as one pick, the lowest core's AR first
   assign watch_line = watch_valid_q ? watch_line_q : first_line;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       watch_valid_q <= 1'b0;
       watch_line_q  <= '0;
+      seen_q        <= '0;
     end else if (!watch_valid_q && first_valid) begin
-      watch_valid_q <= 1'b1;
-      watch_line_q  <= first_line;
+      seen_q <= seen_q + accepted;
+      if (seen_q + accepted > pick) begin
+        watch_valid_q <= 1'b1;
+        watch_line_q  <= first_line;
+      end
     end
   end
 
@@ -251,34 +276,32 @@ module fl2_coherence_sva
     end
   end
 
-  // Tag entry of the watched line, mirrored from the tag RAM write port of its bank
+  // Tag rows of every set, mirrored from the tag RAM write ports. Every set is kept
+  // because a picked line may live in a set that was written before the watch began.
+  tag_row_t [NUM_BANKS-1:0][SETS_PER_BANK-1:0] rows_q;
   tag_row_t row_q;
-  logic [NUM_BANKS-1:0] row_write;
-  logic [NUM_BANKS-1:0][TAG_ROW_W-1:0] row_data;
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : gen_tap
-    assign row_write[bank] = gen_bank[bank].u_bank.u_array_ctrl.tag_ram_wr_en &&
-        gen_bank[bank].u_bank.u_array_ctrl.tag_ram_wr_set == addr_set(
-        {watch_line, 6'd0}
-    ) && bank_idx_t'(bank) == addr_bank(
-        {watch_line, 6'd0}
-    );
-    assign row_data[bank] = gen_bank[bank].u_bank.u_array_ctrl.tag_ram_wdata;
-  end
+    logic write;
+    set_idx_t write_set;
+    logic [TAG_ROW_W-1:0] write_data;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      row_q <= '0;
-    end else begin
-      for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
-        if (row_write[bank]) begin
-          for (int unsigned way = 0; way < NUM_WAYS; way++) begin
-            row_q[way] <= row_data[bank][way*TAG_CODE_W+:TAG_ENTRY_W];
-          end
+    assign write = gen_bank[bank].u_bank.u_array_ctrl.tag_ram_wr_en;
+    assign write_set = gen_bank[bank].u_bank.u_array_ctrl.tag_ram_wr_set;
+    assign write_data = gen_bank[bank].u_bank.u_array_ctrl.tag_ram_wdata;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        rows_q[bank] <= '0;
+      end else if (write) begin
+        for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+          rows_q[bank][write_set][way] <= write_data[way*TAG_CODE_W+:TAG_ENTRY_W];
         end
       end
     end
   end
+
+  assign row_q = rows_q[addr_bank({watch_line, 6'd0})][addr_set({watch_line, 6'd0})];
 
   // A tag double-bit error in the watched set loses its holders, which the specification
   // makes a fatal error, so inclusion of the watched line is no longer checked after it
