@@ -16,7 +16,7 @@ export TMPDIR := /tmp
 
 $(shell mkdir -p $(BUILD_DIR)/unit-logs)
 
-.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top soak model synth perf-latency perf-bandwidth perf-stream perf-commit perf-retire mutants formal formal-walk help
+.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top soak model synth perf-latency perf-bandwidth perf-stream perf-commit perf-retire mutants formal formal-walk formal-unbounded help
 
 all: lint elab test
 
@@ -34,6 +34,7 @@ help:
 	@echo "make model  Murphi protocol models (not part of CI)"
 	@echo "make formal SymbiYosys proofs of the coherence invariants on the formal build (not part of CI)"
 	@echo "make formal-walk     the proof harness driven at random in Verilator (part of make formal)"
+	@echo "make formal-unbounded PDR attempts at single writer and inclusion (do not close yet)"
 	@echo "make synth  full-size synthesis of the large build and slow-corner timing (not part of CI)"
 
 lint: lint-verilator lint-slang
@@ -100,25 +101,36 @@ soak:
 model:
 	$(MAKE) --no-print-directory -C model
 
-# Every proof runs even when one fails. Anything but PASS in a task's status file, a
-# missing one included, fails the target.
-FORMAL_TASKS ?= prove cover deep
+# Tasks run one at a time, because a bounded run at full depth needs several GB. Every
+# task runs even when one fails. A task passes only with return code 0 in its status
+# file, which sby gives when the result matches the task's expect option (PASS for the
+# proofs, FAIL for the reach witnesses). A missing status, UNKNOWN, TIMEOUT and ERROR fail.
+FORMAL_TASKS ?= bmc reach_read reach_handover
+FORMAL_UNBOUNDED_TASKS ?= pdr_single_writer pdr_inclusion
 FORMAL_DIR := $(abspath $(BUILD_DIR))/formal
-FORMAL_JOBS ?= 2
 
 FORMAL_WALK_SEEDS ?= 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16 17 18 19 20
 
-formal: formal-walk
+define run_sby_tasks
 	@mkdir -p $(FORMAL_DIR)
-	@cd dv/formal && printf '%s\n' $(FORMAL_TASKS) | xargs -P $(FORMAL_JOBS) -I{} \
-	  sh -c 'sby -f -d $(FORMAL_DIR)/{} coherence.sby {} > $(FORMAL_DIR)/{}.log 2>&1; true'
+	@cd dv/formal && for task in $(1); do \
+	  TMPDIR=/tmp sby -f -d $(FORMAL_DIR)/$$task coherence.sby $$task > $(FORMAL_DIR)/$$task.log 2>&1; \
+	done; true
 	@failed=0; \
-	for task in $(FORMAL_TASKS); do \
+	for task in $(1); do \
 	  status=$$(cat $(FORMAL_DIR)/$$task/status 2>/dev/null || echo "NO STATUS"); \
 	  echo "formal $$task: $$status, log $(FORMAL_DIR)/$$task.log"; \
-	  case "$$status" in PASS*) ;; *) failed=1 ;; esac; \
+	  case "$$status" in PASS\ 0\ *|FAIL\ 0\ *) ;; *) failed=1 ;; esac; \
 	done; \
 	exit $$failed
+endef
+
+formal: formal-walk
+	$(call run_sby_tasks,$(FORMAL_TASKS))
+
+# Unbounded attempts, kept out of make formal because they do not close yet
+formal-unbounded:
+	$(call run_sby_tasks,$(FORMAL_UNBOUNDED_TASKS))
 
 # The proof harness driven at random in Verilator, for behaviour deeper than the proofs
 formal-walk:

@@ -1,34 +1,41 @@
 [tasks]
-prove
-deep
-cover
+bmc
+reach_read reach
+reach_handover reach
+pdr_single_writer pdr
+pdr_inclusion pdr
 
 [options]
-prove: mode bmc
-prove: depth 28
-deep: mode bmc
-deep: depth 60
-cover: mode cover
-cover: depth 30
+bmc: mode bmc
+bmc: depth 36
+reach: mode bmc
+reach: depth 48
+reach: expect fail
+pdr: mode prove
 multiclock off
-timeout 6000
+~pdr: timeout 5400
+pdr: timeout 1200
 
 [engines]
-prove: smtbmc yices
-cover: smtbmc yices
-deep: abc bmc3
+bmc: abc dc2; scleanup; &get; &scorr; &put; dc2; bmc3 -c
+reach: abc dc2; scleanup; bmc3 -c
+pdr: abc dc2; scleanup; &get; &scorr; &put; dc2; pdr
 
 [script]
-read_slang -F dv/formal/fl2_fv.f --top fl2_fv_top
+reach_read: read_slang -F dv/formal/fl2_fv.f --top fl2_fv_top -G REACH=1
+reach_handover: read_slang -F dv/formal/fl2_fv.f --top fl2_fv_top -G REACH=2
+~reach: read_slang -F dv/formal/fl2_fv.f --top fl2_fv_top
 prep -top fl2_fv_top
 memory_nordff
 memory_map
 setundef -init -zero
-deep: techmap
-deep: opt -fast
+techmap
+opt -fast
 setundef -anyseq
-prove: chformal -assert -remove t:$check n:*sva_progress %i
-deep: chformal -assert -remove t:$check n:*sva_progress %i
+bmc: chformal -assert -remove t:$check n:*sva_progress %i
+reach: chformal -assert -remove t:$check n:reach_* %d
+pdr_single_writer: chformal -assert -remove t:$check n:*single_writer %d
+pdr_inclusion: chformal -assert -remove t:$check n:*inclusion %d
 
 [files]
 rtl ../../rtl

@@ -5,7 +5,10 @@ module fl2_fv_top
 #(
     parameter int unsigned PROGRESS_LIMIT = 128,
     parameter int unsigned STALL_LIMIT = 4,
-    parameter int unsigned WATCH_BYTE = 39
+    parameter int unsigned WATCH_BYTE = 39,
+    parameter bit FIXED_TAG = 1'b1,
+    parameter logic [TAG_W-1:0] WATCH_TAG = TAG_W'(24'h96_5a3c),
+    parameter int unsigned REACH = 0
 ) (
     input logic clk,
 
@@ -46,15 +49,20 @@ module fl2_fv_top
   // Reset for the first cycle, then the watched line is held. The watched byte is a
   // constant, so the other byte lanes stay zero and the solver folds them away.
   logic rst_n = 1'b0;
+  line_addr_t watch_line_q;
   line_addr_t watch_line;
   logic [OFFSET_W-1:0] watch_offset;
   logic [ADDR_W-1:0] watch_addr;
 
   always_ff @(posedge clk) begin
     rst_n <= 1'b1;
-    if (!rst_n) watch_line <= watch_line_in;
+    if (!rst_n) watch_line_q <= watch_line_in;
   end
 
+  // The proofs fix the tag and leave the set free. The block only compares tags for
+  // equality, so one tag stands for all of them, and a constant lets the solver drop the
+  // address bits from every queue. The tag is not zero, so it never matches a reset entry.
+  assign watch_line   = FIXED_TAG ? {WATCH_TAG, watch_line_q[LINE_ADDR_W-TAG_W-1:0]} : watch_line_q;
   assign watch_offset = OFFSET_W'(WATCH_BYTE);
   assign watch_addr   = {watch_line, watch_offset};
 
@@ -567,6 +575,23 @@ module fl2_fv_top
       if (!any_dirty && !any_write && !l2_dirty && !line_in_flight && !memory_write_in_flight) begin
         memory_current : assert (memory_value == golden_q);
       end
+    end
+  end
+
+  // Reach witnesses. Each is an assertion that the event never happens, run in a task
+  // that expects it to fail, so the counterexample shows the event within the depth.
+  logic written_by_first_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) written_by_first_q <= 1'b0;
+    else if (l1_store[0] || l1_nosnoop_done[0]) written_by_first_q <= 1'b1;
+    else if (l1_store[1] || l1_nosnoop_done[1]) written_by_first_q <= 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (REACH == 1) reach_read : assert (!l1_read_beat[0]);
+      if (REACH == 2) reach_handover : assert (!(l1_read_beat[1] && written_by_first_q));
     end
   end
 

@@ -33,7 +33,9 @@ module fl2_fv_walk;
   line_addr_t watch_line;
   logic [7:0] memory_value;
 
-  fl2_fv_top u_harness (
+  fl2_fv_top #(
+      .FIXED_TAG(1'b0)
+  ) u_harness (
       .clk(clk),
       .watch_line_in(watch_line),
       .memory_value_in(memory_value),
