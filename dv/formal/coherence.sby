@@ -11,14 +11,18 @@ bmc: depth 36
 reach: mode bmc
 reach: depth 48
 reach: expect fail
+reach_handover: vcd off
 pdr: mode prove
 multiclock off
-~pdr: timeout 5400
-pdr: timeout 1200
+bmc: timeout 5400
+reach_read: timeout 5400
+reach_handover: timeout 1800
+pdr: timeout 900
 
 [engines]
 bmc: abc dc2; scleanup; &get; &scorr; &put; dc2; bmc3 -c
-reach: abc dc2; scleanup; bmc3 -c
+reach_read: abc dc2; scleanup; bmc3 -c
+reach_handover: abc dc2; scleanup; &get; &scorr; &put; dc2; bmc3 -c
 pdr: abc dc2; scleanup; &get; &scorr; &put; dc2; pdr
 
 [script]
