@@ -110,7 +110,13 @@ module fl2_coherence_sva
     end
   end
 
-  // Requests accepted in the same cycle count as one pick, the lowest core's AR first
+  // Requests accepted in the same cycle count as one pick, the lowest core's AR first.
+  // Nothing is followed before the watch starts.
+  logic watch_start;
+  logic watching;
+
+  assign watch_start = !watch_valid_q && first_valid && seen_q + accepted > pick;
+  assign watching = watch_valid_q || watch_start;
   assign watch_line = watch_valid_q ? watch_line_q : first_line;
 
   always_ff @(posedge clk) begin
@@ -120,7 +126,7 @@ module fl2_coherence_sva
       seen_q        <= '0;
     end else if (!watch_valid_q && first_valid) begin
       seen_q <= seen_q + accepted;
-      if (seen_q + accepted > pick) begin
+      if (watch_start) begin
         watch_valid_q <= 1'b1;
         watch_line_q  <= first_line;
       end
@@ -152,9 +158,9 @@ module fl2_coherence_sva
     logic cr_ours;
     logic from_invalid;
 
-    assign ar_watch = ar_fire[core] && addr_line(ace_araddr[core]) == watch_line;
-    assign aw_watch = aw_fire[core] && addr_line(ace_awaddr[core]) == watch_line;
-    assign ac_watch = ac_fire[core] && addr_line(ace_acaddr[core]) == watch_line;
+    assign ar_watch = watching && ar_fire[core] && addr_line(ace_araddr[core]) == watch_line;
+    assign aw_watch = watching && aw_fire[core] && addr_line(ace_awaddr[core]) == watch_line;
+    assign ac_watch = watching && ac_fire[core] && addr_line(ace_acaddr[core]) == watch_line;
     assign r_last_fire = r_fire[core] && ace_rlast[core];
     assign r_ours = read_q && r_fire[core] && ace_rid[core] == read_id_q && read_ahead_q == '0;
     assign cr_ours = snoop_q && cr_fire[core] && snoop_ahead_q == '0;
