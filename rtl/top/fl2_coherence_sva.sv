@@ -249,6 +249,10 @@ module fl2_coherence_sva
         end else begin
           perm_q[core] <= PERM_UNIQUE;
         end
+      end else if (from_invalid) begin
+        // A WriteBack or Evict taken on the same edge as a CR that keeps the line still
+        // gives the line up, so it is checked before the CR
+        perm_q[core] <= PERM_NONE;
       end else if (cr_ours) begin
         if (!ace_crresp[core][CR_IS_SHARED] || snoop_kind_q == ACSNOOP_CLEAN_INVALID ||
             snoop_kind_q == ACSNOOP_MAKE_INVALID) begin
@@ -257,8 +261,6 @@ module fl2_coherence_sva
                                                      ace_crresp[core][CR_PASS_DIRTY])) begin
           perm_q[core] <= PERM_SHARED;
         end
-      end else if (from_invalid) begin
-        perm_q[core] <= PERM_NONE;
       end
     end
 
