@@ -276,8 +276,9 @@ module fl2_coherence_sva
         outstanding_q <= '0;
         wait_q <= '0;
       end else begin
+        // An R with RLAST and a B can end two requests in one cycle
         outstanding_q <= outstanding_q + COUNT_W'(ar_fire[core]) + COUNT_W'(aw_fire[core]) -
-            COUNT_W'(done);
+            COUNT_W'(r_last_fire) - COUNT_W'(b_fire[core]);
         if (outstanding_q == '0 || done) wait_q <= '0;
         else if (wait_q != '1) wait_q <= wait_q + 1'b1;
       end
