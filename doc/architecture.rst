@@ -582,8 +582,13 @@ request that ACE and the L1 obligations of the interface specification allow
 from its state, stores, drops clean lines silently, answers snoops after a
 free delay with any legal end state, and stalls its ready signals. The memory
 keeps only the watched byte, accepts and answers with free delays and
-returns reads in any order across IDs. The L1s touch only the watched line,
-whose address is free but fixed for a run.
+returns reads in any order across IDs. The L1s touch only the watched line.
+Its set is free but fixed for a run, and its tag is a constant of the
+harness (0x965a3c). The block compares tags only for equality, so one tag
+stands for every other, and a constant tag takes the address bits out of
+every queue the solver has to follow. The tag is not zero, so it never
+matches an entry that reset or initialisation left behind. The walk below
+keeps the whole address random.
 
 We number the values of the watched byte. Every store and every
 WriteNoSnoop takes the next number, so a value read anywhere names the write
@@ -634,29 +639,66 @@ outstanding, because the bank alone decides where such a write falls among
 the others and the harness could not name the last value otherwise. The L1s
 never send MakeInvalid, because it discards the last written value.
 
-The solver reaches only a few tens of cycles of this design, while the first
-read of the watched byte completes at cycle 29 at the earliest. We therefore
-also drive the harness at random in Verilator (``dv/formal/fl2_fv_walk.sv``).
-The walk makes the same choices as the free inputs, keeps to the assumed
-bounds by reading the harness counters, and runs every harness assertion and
-the bound checker for 20,000 cycles a seed. It is not a proof, but it reaches
-the two-core cases that the proofs do not. For example, it found that a
-ReadNoSnoop may legally return a value older than the last one written,
-because the read holds nothing once the bank has read the line, so the data
-rule for ReadNoSnoop accepts any value that was the last one after its AR.
+SymbiYosys turns the harness into an and-inverter graph, and ABC
+simplifies it before the bounded search. ``dc2`` rewrites the logic, and
+``&scorr`` proves by induction which registers are constant or equal to
+others and merges them. This removes the byte lanes that always hold zero
+and takes the graph from about 21,000 registers to about 8,500.
+``bmc3 -c`` then unrolls the result with the CaDiCaL solver. On the same
+graph, cycle 24 took CaDiCaL 48 seconds and ABC's default solver 264. A
+bounded run at depth N shows that no property fails in the first N cycles
+after reset, for every choice of the L1s and the memory.
+
+The first read of the watched byte returns about 30 cycles after reset,
+because a miss passes the ingress, the bank pipeline, the AXI master and a
+memory read before its fill. A bounded run only says something about
+completed transactions if its depth goes past that point, so we also run
+reach tasks. Each turns one event into an assertion that it never happens
+and expects it to fail, so the counterexample proves the event reachable
+within the task's depth and gives its step. ``reach_read`` asks for a read
+beat of the watched byte at core 0, and ``reach_handover`` for a read at
+core 1 after core 0 made the last write. ``reach_read`` skips ``&scorr``
+so that sby can replay its trace on the design, because a trace of the
+reduced graph no longer matches the design's registers.
+``reach_handover`` keeps ``&scorr`` to get deep enough and writes no
+trace, only the step that ABC reports.
+
+Bounded runs cannot reach the 128-cycle progress bound, so progress is not
+proved. The unbounded attempts (``make formal-unbounded``) run ABC's PDR on
+single writer alone and on inclusion alone. Neither has closed, and the
+README lists how far they got.
+
+The walk drives the harness at random in Verilator
+(``dv/formal/fl2_fv_walk.sv``). It makes the same choices as the free
+inputs, keeps to the assumed bounds by reading the harness counters, and
+runs every harness assertion and the bound checker for 20,000 cycles a
+seed. It is not a proof, but it reaches the long two-core sequences that
+the bounded runs do not. For example, it found that a ReadNoSnoop may
+legally return a value older than the last one written, because the read
+holds nothing once the bank has read the line, so the data rule for
+ReadNoSnoop accepts any value that was the last one after its AR.
 
 The same single-writer, inclusion and progress rules are also written from
 the ACE ports alone in ``fl2_coherence_sva``, bound into ``fl2_top``. It
-watches the line of the first request after reset and follows the most each
-core may hold. A read response grants Shared or Unique at its first beat, and
-a snoop answer, a WriteBack, an Evict or a request that an L1 may only send
-from Invalid takes it away. The L2 entry of the line is mirrored from the tag
-RAM write port. The checker runs in every top-level test, and in the proofs
-and the walk next to the harness properties. Its progress rule only asks for a
-completion at least every 4,000 cycles while requests are outstanding, which
-leaves room for the tests that hold memory reads for 1,500 cycles on purpose. The data and memory
-properties have no port-level twin, because an L1 store is silent and only
-the harness sees it.
+watches the line of the first request after reset and follows the most
+each core may hold. A read response grants Shared or Unique at its first
+beat, and a snoop answer, a WriteBack, an Evict or a request that an L1 may
+only send from Invalid takes it away. The L2 tag rows of every set are
+mirrored from the tag RAM write ports. The checker runs in every top-level
+test, and in the proofs and the walk next to the harness properties. Its
+progress rule only asks for a completion at least every 4,000 cycles while
+requests are outstanding, which leaves room for the tests that hold memory
+reads for 1,500 cycles on purpose. The data and memory properties have no
+port-level twin, because an L1 store is silent and only the harness sees
+it.
+
+In simulation the plusarg ``+coherence_pick=N`` moves the watch to the line
+of request N (counted from 0 over the AR and AW handshakes of every core),
+so that different runs can check different lines. Nothing is followed
+before the watch begins. A core may then already hold the line without
+the checker knowing, which can hide a fault on that line. Every set is
+mirrored because the watched set may have been written long before the
+watch began. The proofs always watch the first request.
 
 Reconfiguration and maintenance
 -------------------------------
