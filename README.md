@@ -95,7 +95,7 @@ make -k -j4 --output-sync=target lint elab test mutants
 | `make mutants` | proves the equivalent rows, then applies each of the 30 planted one-line RTL faults to a copy of the RTL and runs its test, which must fail unless the row is waived (see `dv/mutants/README.rst`) |
 | `make synth` | full-size synthesis of the large build and slow-corner timing (not in CI, 19 minutes on an otherwise quiet 8-core machine) |
 | `make model` | the Murphi models of the protocol and the bank pipeline (not in CI, needs the Debian package rumur) |
-| `make formal` | SymbiYosys proofs of the coherence invariants on the formal build and a random walk of the proof harness (not in CI, up to about three and a half hours, fails today, see Formal proofs below) |
+| `make formal` | the random walk of the proof harness, a bounded proof of the coherence invariants on the formal build and two reach witnesses (not in CI, see Formal proofs below) |
 
 `.ci/run` took 51 minutes on an 8-core machine that was also running a synthesis, with
 most of the time in the three top-level testbench builds and the mutants; it has not been
@@ -132,37 +132,48 @@ their lists. `make soak` as a whole has not been run since.
 
 ## Formal proofs
 
-`make formal` runs the SymbiYosys tasks of `dv/formal/coherence.sby` on the formal build
-and, first, `make formal-walk`, which drives the same harness at random in Verilator. It
-fails on any task whose status is not PASS, a missing status included. The harness and its
-assumptions are described in `doc/architecture.rst` (Formal proofs). Every property below
-is checked by every task, and the bound checker `fl2_coherence_sva` is checked with them.
+`make formal` runs `make formal-walk`, which drives the proof harness at random in
+Verilator, and then the SymbiYosys tasks of `dv/formal/coherence.sby` on the formal build,
+one at a time. A task passes only when sby ends it with return code 0, that is PASS for
+`bmc` and a counterexample (FAIL, as the task expects) for the reach tasks. Any other
+status, a missing one included, fails the target. The harness, its assumptions and the
+ABC reduction are described in `doc/architecture.rst` (Formal proofs). Every property
+below is checked by `bmc`, and the bound checker `fl2_coherence_sva` is checked with them.
 
-| task | engine | depth | result | run time |
+| task | engine | depth | result | run time | RTL, harness and checker |
+|---|---|---|---|---|---|
+| `bmc` | ABC `dc2`, `&scorr`, `bmc3 -c` (CaDiCaL), bounded | 36 cycles (steps 0 to 35) | pass | 30 minutes, of which step 35 took 5 | RTL of main `55c540d`, harness and checker as in `e0c6501` |
+| `reach_read` | ABC `dc2`, `bmc3 -c`, expects a counterexample | up to 48 cycles | reached: a read beat of the watched byte at core 0 in step 30, with its trace | 8 minutes | RTL and checker of `55c540d` (the task removes the checker's assertions), harness as in `4ce03ab` |
+| `reach_handover` | ABC `dc2`, `&scorr`, `bmc3 -c`, expects a counterexample, no trace | up to 48 cycles | reached: a read beat at core 1 after a write by core 0, in step 32 | 7 minutes | RTL of `55c540d`, harness as in `6229aa5` |
+| `formal-walk` | Verilator, 20 seeds of 20,000 cycles | | pass on every seed, longest request 78 cycles | 3 minutes with the build | `415df78`, on main `c4098a0` |
+| `pdr_single_writer` (`make formal-unbounded`) | ABC `&scorr`, `pdr`, unbounded | | timeout, no result: PDR had about nine frames open after 11 minutes, past the model build | 15 minutes (the task's limit) | RTL of `55c540d`, harness and checker as in `415df78` |
+| `pdr_inclusion` (`make formal-unbounded`) | ABC `&scorr`, `pdr`, unbounded | | not run, for lack of time | | |
+
+The proof tasks ran before this branch was rebased onto main `c4098a0`, whose bank changes
+(request write-backs ahead of walker write-backs, walker visits that wait behind a busy
+line) they have not seen. Main `6e43f5d` in between changed only testbench files. The
+commits named are those after the rebase that hold the same harness and checker. The
+checker commit `415df78` changes only the completion count behind `sva_progress`, which the
+proof tasks do not check. An earlier run of `bmc` on the harness of `4ce03ab`, before the
+checker could pick a line and before it took a WriteBack ahead of a CR on the same edge,
+also passed 36 cycles, in 28 minutes.
+
+| property | harness assertion | bound checker | `bmc` | walk |
 |---|---|---|---|---|
-| `prove` | smtbmc yices, bounded | 28 cycles | no result: steps 0 to 21 passed, then the run was stopped while step 22 had been in the solver for 18 minutes | 70 minutes to step 21, 88 in all |
-| `deep` | abc bmc3, bounded | 60 cycles | no result: frames 0 to 22 passed, then stopped to free memory for other runs | 20 minutes to frame 22 |
-| `cover` | smtbmc yices, cover | 30 cycles | not run to the end | |
-| `formal-walk` | Verilator, 20 seeds of 20,000 cycles | | pass | 2 minutes with the build |
+| single writer | `single_writer` | `sva_single_writer` | pass, steps 0 to 35 | pass |
+| inclusion | `inclusion` | `sva_inclusion` | pass, steps 0 to 35 | pass |
+| data held and read | `data_held`, `data_read` | none | pass, steps 0 to 35 | pass |
+| memory written only with a newer value | `memory_newer` | none | pass, steps 0 to 35 | pass |
+| memory current when nothing is dirty | `memory_current` | none | pass, steps 0 to 35 | pass |
+| progress within 128 cycles | `progress` | `sva_progress` (4,000 cycles, simulation only) | not proved, the depth is below the bound | pass, longest request 78 cycles |
 
-| property | harness assertion | bound checker | bounded proof | walk |
-|---|---|---|---|---|
-| single writer | `single_writer` | `sva_single_writer` | steps 0 to 21 only | pass |
-| inclusion | `inclusion` | `sva_inclusion` | steps 0 to 21 only | pass |
-| data held and read | `data_held`, `data_read` | none | steps 0 to 21 only | pass |
-| memory written only with a newer value | `memory_newer` | none | steps 0 to 21 only | pass |
-| memory current when nothing is dirty | `memory_current` | none | steps 0 to 21 only | pass |
-| progress within 128 cycles | `progress` | `sva_progress` (4,000 cycles, simulation only) | not reached, the depth is below the bound | pass, longest request 78 cycles |
-
-The `prove` and `deep` runs were made on a shared machine at a load of about 20 on 8 cores,
-with the harness as first committed and the RTL before the MSHR was split into
-`fl2_mshr_entries` and `fl2_mshr_stage`. The ReadNoSnoop data rule, the sampling of the
-assertions at the clock edge and the split RTL have only been through the walk. Each step
-of `prove` past step 18 took several minutes. The watched byte is read at cycle 29 at the
-earliest (one miss with every ready high), so the bounded proofs cover reset,
-initialisation and the first requests, not a completed transaction. The walk reaches about
-400 reads, 430 snoops (about 40 of them crossing a WriteBack or WriteClean) and 110 memory
-writes of the line per seed and is the only check of the two-core cases so far.
+The bounded run therefore covers the first read of the watched byte and a first handover
+between the cores, because both reach tasks find their events within its 36 steps. Which
+other events fall within 36 steps (a memory write of the line, for example) has not been
+measured. `make formal` as a whole has not been run. Its tasks were run one at a time with
+the sby command of the target, on a shared machine at a load of 10 to 20 on 8 cores. The
+earlier tasks, `prove` (smtbmc with yices) and `deep` (ABC `bmc3` on the full graph),
+reached step 21 in 70 minutes and frame 22 in 20 minutes and were replaced.
 
 ## Known issues
 
@@ -182,7 +193,8 @@ but do not fail it. The other known issues are:
 | allocation check during a retirement | the testbench accepts a line in a retiring way only if its memory read went out within 8 cycles of the RETIRE write; the specification does not state such a window |
 | file size | `fl2_bank.sv` has about 640 lines that are not blank or comments, past the guide of about 600 lines of logic, most of them instance connections of the bank's units; it has not been split |
 | coverage target | not built yet |
-| `make formal` | fails: no proof task reaches a completed transaction within its time, see Formal proofs. The `prove` task passed steps 0 to 21 of 28 in 70 minutes and was stopped in step 22, `deep` (abc bmc3) passed frames 0 to 22 in 20 minutes before it was stopped, and `cover` was not run to the end |
-| progress bound of the formal build | 128 cycles in the Performance limits of the specification, not proved, only checked by the walk |
-| proof harness scope | the L1s use one line only, so evictions, back-invalidation, victim write-backs and way reservations are never exercised by the proofs or the walk; MakeInvalid is left out because it discards the last written value; no L1 writes the line while a WriteNoSnoop of it is outstanding; the watched byte is fixed at byte 39, the other bytes are zero and the data arrays start at zero; APB is tied off and the memory never answers an error |
-| bound checker in simulation | `fl2_coherence_sva` watches the line of the first request after reset in each test, so later lines of a test are not checked by it; data and memory properties have no port-level version, because an L1 store is silent |
+| depth of the formal proofs | `bmc` proves the properties for the first 36 cycles after reset only, which holds the first read of the watched byte and a first handover between the cores but nothing longer; single writer and inclusion have no unbounded proof (PDR on single writer timed out at its 15-minute limit with about nine frames open, PDR on inclusion not run); the cover statements of the harness are run by no task, because the smtbmc cover task never finished |
+| formal proofs and the current RTL | the proof tasks ran on the RTL of main `55c540d` and have not been rerun on the bank changes of `c4098a0` (write-back priority, walker waits); the formal build elaborates with them and the walk passes |
+| progress bound of the formal build | 128 cycles in the Performance limits of the specification, not proved, because the bounded run stops at 36 cycles and no unbounded engine has closed; only the walk checks it (longest request 78 cycles) |
+| proof harness scope | the L1s use one line only, so evictions, back-invalidation, victim write-backs and way reservations are never exercised by the proofs or the walk; MakeInvalid is left out because it discards the last written value; no L1 writes the line while a WriteNoSnoop of it is outstanding; the watched byte is fixed at byte 39, the other bytes are zero and the data arrays start at zero; the proofs fix the tag of the watched line (0x965a3c) and leave only its set free, while the walk keeps the whole address random; APB is tied off and the memory never answers an error |
+| bound checker in simulation | `fl2_coherence_sva` watches one line per run, that of the first request after reset unless the plusarg `+coherence_pick=N` names request N, and no test list or soak run passes the plusarg yet; requests before the watch begins are not followed, so a core that already holds the line is not checked; data and memory properties have no port-level version, because an L1 store is silent |
