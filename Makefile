@@ -101,7 +101,7 @@ soak:
 model:
 	$(MAKE) --no-print-directory -C model
 
-# Tasks run one at a time, because a bounded run at full depth needs several GB. Every
+# Tasks run one after another, so that only one solver runs on the shared machine. Every
 # task runs even when one fails. A task passes only with return code 0 in its status
 # file, which sby gives when the result matches the task's expect option (PASS for the
 # proofs, FAIL for the reach witnesses). A missing status, UNKNOWN, TIMEOUT and ERROR fail.
