@@ -95,7 +95,7 @@ make -k -j4 --output-sync=target lint elab test mutants
 | `make mutants` | proves the equivalent rows, then applies each of the 30 planted one-line RTL faults to a copy of the RTL and runs its test, which must fail unless the row is waived (see `dv/mutants/README.rst`) |
 | `make synth` | full-size synthesis of the large build and slow-corner timing (not in CI, 19 minutes on an otherwise quiet 8-core machine) |
 | `make model` | the Murphi models of the protocol and the bank pipeline (not in CI, needs the Debian package rumur) |
-| `make formal` | the random walk of the proof harness, a bounded proof of the coherence invariants on the formal build and two reach witnesses (not in CI, see Formal proofs below) |
+| `make formal` | the random walk of the proof harness, a bounded proof of the coherence invariants on the formal build and two reach witnesses (not in CI, about 50 minutes from the task times below, see Formal proofs) |
 
 `.ci/run` took 51 minutes on an 8-core machine that was also running a synthesis, with
 most of the time in the three top-level testbench builds and the mutants; it has not been
