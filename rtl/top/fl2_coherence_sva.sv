@@ -1,12 +1,12 @@
 // Coherence invariants of one watched line, bound into fl2_top
 //
 // We watch the line of one request accepted after reset (the first, unless the plusarg
-// coherence_pick numbers another) and follow, from the ACE
-// ports alone, the most each core may hold of it: a read response grants Shared or
-// Unique at its first beat, and a snoop answer, a WriteBack, an Evict or a request that
-// an L1 may only send from Invalid takes it away. The L2 tag entry of the line is
-// mirrored from the tag RAM write port of its bank. Every assertion is a clocked
-// single expression so that the same file runs in Verilator and in the Yosys proofs.
+// coherence_pick numbers another) and follow, from the ACE ports alone, the most each
+// core may hold of it: a read response grants Shared or Unique at its first beat, and a
+// snoop answer, a WriteBack, an Evict or a request that an L1 may only send from Invalid
+// takes it away. The L2 tag rows are mirrored from the tag RAM write ports. Every
+// assertion is a clocked single expression so that the same file runs in Verilator and
+// in the Yosys proofs.
 module fl2_coherence_sva
   import fl2_pkg::*;
 #(
