@@ -11,3 +11,5 @@ fl2_bank_correct_sva.sv
 fl2_scrubber_sva.sv
 fl2_lost_list_sva.sv
 fl2_err_queue_sva.sv
+fl2_bank_cov.sv
+fl2_bank_decide_cov.sv
