@@ -16,7 +16,7 @@ export TMPDIR := /tmp
 
 $(shell mkdir -p $(BUILD_DIR)/unit-logs)
 
-.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top soak model synth perf-latency perf-bandwidth perf-stream perf-commit perf-retire mutants formal formal-walk help
+.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top soak model synth perf-latency perf-bandwidth perf-stream perf-commit perf-retire mutants coverage formal formal-walk help
 
 all: lint elab test
 
@@ -30,6 +30,7 @@ help:
 	@echo "make perf-commit     extra read latency when commits land on miss traffic (limit 16 cycles)"
 	@echo "make perf-retire     way retirement time and bandwidth loss under traffic, large build"
 	@echo "make mutants         planted one-line faults against their tests"
+	@echo "make coverage        line, branch and cover point coverage of the RTL over every top-level test"
 	@echo "make soak   every random and use case 1 test on 20 seeds, both builds (not part of CI)"
 	@echo "make model  Murphi protocol models (not part of CI)"
 	@echo "make formal SymbiYosys proofs of the coherence invariants on the formal build (not part of CI)"
@@ -93,6 +94,9 @@ perf-retire:
 
 mutants:
 	$(MAKE) --no-print-directory -C dv/mutants mutants
+
+coverage:
+	$(MAKE) --no-print-directory -C dv coverage
 
 soak:
 	$(MAKE) --no-print-directory -C dv soak

@@ -16,7 +16,8 @@ VERILATOR ?= verilator
 CXX_OPT ?= -O0
 VERILATOR_FLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
   --timescale 1ns/1ps --top-module fl2_tb -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
-  -MAKEFLAGS "OPT_FAST=$(CXX_OPT) OPT_SLOW=$(CXX_OPT) OPT_GLOBAL=$(CXX_OPT)"
+  -MAKEFLAGS "OPT_FAST=$(CXX_OPT) OPT_SLOW=$(CXX_OPT) OPT_GLOBAL=$(CXX_OPT)" \
+  $(EXTRA_VERILATOR_FLAGS)
 
 # The large_nobackdoor build compiles the RAM wrappers as they are synthesized
 BACKDOOR_large := +define+FL2_SRAM_BACKDOOR
@@ -37,7 +38,15 @@ SOAK_SEEDS ?= 20
 SOAK_BUILDS := large small
 SOAK_RESUME ?=
 
-.PHONY: test soak $(addprefix build-,$(BUILDS))
+# Coverage: the shipped builds with line, branch and cover point counters, every listed test
+# and the bank unit tests
+COVERAGE_DIR ?= $(ROOT)/build/coverage
+COVERAGE_BUILDS := large small
+COVERAGE_FLAGS := --coverage-line --coverage-user
+# Counters slow the longest tests to about 400 s on a loaded machine
+COVERAGE_TIMEOUT ?= 900
+
+.PHONY: test soak coverage $(addprefix build-,$(BUILDS))
 
 # A build that fails marks all of its tests failed
 test:
@@ -71,3 +80,35 @@ $(BUILD_DIR)/%/Vfl2_tb: $(SOURCES)
 	@mkdir -p $(BUILD_DIR)
 	$(VERILATOR) $(VERILATOR_FLAGS) $(BACKDOOR_$*) -Mdir $(BUILD_DIR)/$* -o Vfl2_tb \
 	  -F $(ROOT)/rtl/fl2_$(FILE_LIST_$*).f $(TB_FILES)
+
+# A build that fails, or a run that leaves no data, fails the report. Test verdicts are
+# make test's business, so a failing test still adds its coverage here.
+coverage:
+	@mkdir -p $(COVERAGE_DIR)/data
+	@rm -f $(COVERAGE_DIR)/data/*.dat $(COVERAGE_DIR)/data/runs*.txt $(COVERAGE_DIR)/merged.dat
+	@for build in $(COVERAGE_BUILDS); do \
+	  echo "building $$build with coverage"; \
+	  start=$$(date +%s); \
+	  $(MAKE) --no-print-directory build-$$build BUILD_DIR=$(COVERAGE_DIR)/tb \
+	    EXTRA_VERILATOR_FLAGS="$(COVERAGE_FLAGS)" > $(COVERAGE_DIR)/build-$$build.log 2>&1 || \
+	    { echo "build $$build failed, see $(COVERAGE_DIR)/build-$$build.log"; exit 1; }; \
+	  echo "built $$build in $$(( $$(date +%s) - start )) s"; \
+	done
+	@start=$$(date +%s); \
+	python3 tb/run_tests.py --build-dir $(COVERAGE_DIR)/tb --jobs $(JOBS) \
+	  --timeout $(COVERAGE_TIMEOUT) --builds $(COVERAGE_BUILDS) --only "$(ONLY)" \
+	  --coverage-dir $(COVERAGE_DIR)/data \
+	  > $(COVERAGE_DIR)/tests.log 2>&1 || true; \
+	tail -1 $(COVERAGE_DIR)/tests.log; \
+	echo "ran the tests in $$(( $$(date +%s) - start )) s, verdicts in $(COVERAGE_DIR)/tests.log"
+	@start=$$(date +%s); \
+	COVERAGE_DIR=$(COVERAGE_DIR)/data $(MAKE) --no-print-directory -C unit/bank test \
+	  BUILD_DIR=$(COVERAGE_DIR)/unit/bank JOBS=$(JOBS) EXTRA_VERILATOR_FLAGS="$(COVERAGE_FLAGS)" \
+	  > $(COVERAGE_DIR)/bank-unit.log 2>&1 || true; \
+	echo "built and ran the bank unit tests in $$(( $$(date +%s) - start )) s, verdicts in $(COVERAGE_DIR)/bank-unit.log"
+	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/data/*.dat \
+	  > $(COVERAGE_DIR)/merge.log 2>&1 || { cat $(COVERAGE_DIR)/merge.log; exit 1; }
+	python3 coverage/report.py --root $(ROOT) --data $(COVERAGE_DIR)/merged.dat \
+	  --runs $(COVERAGE_DIR)/data/runs.txt $(COVERAGE_DIR)/data/runs-bank.txt \
+	  --exclusions coverage/exclusions.tsv \
+	  --plan $(ROOT)/doc/test_plan.rst --details $(COVERAGE_DIR)/files.txt

@@ -74,6 +74,12 @@ def run_one(args, build, name, seed):
         return result
     command = [binary, f"+test={name}", f"+seed={seed}", f"+verilator+seed+{seed}",
                "+verilator+rand+reset+2", f"+case_dir={args.case_dir}"]
+    coverage_path = None
+    if args.coverage_dir:
+        coverage_path = os.path.join(args.coverage_dir, f"{build}.{name}.{seed}.dat")
+        if os.path.exists(coverage_path):
+            os.remove(coverage_path)
+        command.append(f"+verilator+coverage+file+{coverage_path}")
     start = time.time()
     try:
         with open(log_path, "w") as log:
@@ -98,6 +104,9 @@ def run_one(args, build, name, seed):
         result["passed"] = match.group(7) == "PASS" and code == 0
         if code != 0:
             result["note"] = f"exit code {code}"
+        elif coverage_path and not os.path.exists(coverage_path):
+            result["passed"] = False
+            result["note"] = "no coverage data written"
         elif not result["passed"]:
             stop = re.search(r"^stopped: (.*)$", text, re.M)
             first = re.search(r"^ERROR cycle \d+: (.*)$", text, re.M)
@@ -156,6 +165,8 @@ def main():
                         help="run every random and use case 1 test on seeds 1 to SOAK")
     parser.add_argument("--resume", action="store_true",
                         help="keep the runs a stopped soak finished and run the rest")
+    parser.add_argument("--coverage-dir", default="",
+                        help="write each run's coverage data to this folder")
     args = parser.parse_args()
     here = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
     args.case_dir = os.path.join(here, "tests", "cases")
@@ -207,6 +218,14 @@ def main():
 
     if args.soak:
         return soak_summary(finished + results, known)
+
+    # The coverage report checks that every run left its data
+    if args.coverage_dir:
+        with open(os.path.join(args.coverage_dir, "runs.txt"), "w") as manifest:
+            for result in results:
+                path = os.path.join(args.coverage_dir,
+                                    f"{result['build']}.{result['name']}.{result['seed']}.dat")
+                manifest.write(f"{result['build']} {result['name']} {result['seed']} {path}\n")
 
     failures = 0
     print()

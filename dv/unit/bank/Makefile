@@ -31,7 +31,7 @@ SOURCES := \
 
 VERILATOR_FLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
   -Wno-fatal -Wno-lint -Wno-style --top-module fl2_tb_bank +define+FL2_SRAM_BACKDOOR \
-  --build-jobs $(JOBS)
+  --build-jobs $(JOBS) $(EXTRA_VERILATOR_FLAGS)
 
 define_large :=
 define_small := +define+FL2_CFG_SMALL

@@ -24,9 +24,16 @@ done
 run_one() {
   local build=$1 test=$2 seed=$3
   local log="$build_dir/$build/logs/${test}_${seed}.log"
+  local coverage=()
   mkdir -p "$build_dir/$build/logs"
+  # Coverage runs name their data file, the coverage report checks it is there
+  if [ -n "${COVERAGE_DIR:-}" ]; then
+    coverage=("+verilator+coverage+file+$COVERAGE_DIR/bank.$build.$test.$seed.dat")
+    echo "bank-$build $test $seed $COVERAGE_DIR/bank.$build.$test.$seed.dat" \
+      >> "$COVERAGE_DIR/runs-bank.txt"
+  fi
   timeout 900 "$build_dir/$build/Vfl2_tb_bank" "+test=$test" "+seed=$seed" \
-    "+verilator+seed+$seed" "+verilator+rand+reset+2" > "$log" 2>&1
+    "+verilator+seed+$seed" "+verilator+rand+reset+2" "${coverage[@]}" > "$log" 2>&1
   local status=$?
   if [ $status -eq 0 ] && grep -q "^TEST PASSED $test seed=$seed" "$log"; then
     echo "PASS $build $test $seed"
@@ -35,7 +42,7 @@ run_one() {
   fi
 }
 export -f run_one
-export build_dir
+export build_dir COVERAGE_DIR
 
 results=$(printf '%s\n' "${runs[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one {}')
 
