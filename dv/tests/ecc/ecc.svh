@@ -499,6 +499,7 @@
   `include "test_lost_overflow.svh"
   `include "test_evict_double_dirty.svh"
   `include "test_retire_double_dirty.svh"
+  `include "test_maint_double_dirty.svh"
   `include "test_unsupported_status.svh"
   `include "test_regs_access.svh"
 
@@ -519,5 +520,6 @@
   `FL2_TEST(test_lost_overflow)
   `FL2_TEST(test_evict_double_dirty)
   `FL2_TEST(test_retire_double_dirty)
+  `FL2_TEST(test_maint_double_dirty)
   `FL2_TEST(test_unsupported_status)
   `FL2_TEST(test_regs_access)
