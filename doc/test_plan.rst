@@ -1,0 +1,510 @@
+Faridabad-L2 test plan
+======================
+
+The block is checked at two levels. The top-level testbench (``dv/tb``)
+drives ``fl2_top`` through one L1 model per core, an AXI memory model and an
+APB driver. The L1 models keep ACE state for every line they hold, answer
+snoops as an L1 would, and check every read beat, every response code and the
+ACE holds against a shadow memory of the latest value of each line. At every
+step the testbench also compares the L2 tag arrays with the L1 states
+(inclusion, owner, single writer) and, at the end of a test, memory with the
+shadow memory. Unit testbenches under ``dv/unit`` drive one unit against its
+own reference model. Bound checker modules (``rtl/*/*_sva.sv``) assert the
+handshakes, FIFOs and invariants of every unit in both kinds of testbench.
+
+A test passing only shows that nothing went wrong in what it did. To show
+that the scenario behind each feature actually happened, we put SVA
+``cover property`` statements in bound modules next to the checkers
+(``rtl/*/*_cov.sv``, listed through ``rtl/fl2_sva.f``). They watch ports and
+state that the specification names, such as a miss that evicts a dirty
+victim or a CleanShared snoop answered with dirty data by a core that keeps
+the line. ``make coverage`` counts them, together with line and branch
+coverage of the RTL, over every top-level test.
+
+Top-level tests are named as in the lists under ``dv/tests`` (``case_``
+tests replay the files in ``dv/tests/cases``). A bank unit test is written
+as ``bank:<name>``, and the other unit testbenches are named by their folder
+(``unit ingress`` is ``dv/unit/ingress``). A cover point is written as
+``module.label``. The tests named beside it are the ones aimed at its
+scenario, and ``make coverage`` checks that every cover point is hit by the
+run as a whole, not by each named test.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Group
+     - Tests
+   * - Random, per transaction
+     - ``rand_read_shared``, ``rand_read_unique``, ``rand_clean_unique``,
+       ``rand_make_unique``, ``rand_read_nosnoop``, ``rand_write_nosnoop``,
+       ``rand_write_back``, ``rand_write_clean``, ``rand_evict``,
+       ``rand_clean_shared``, ``rand_clean_invalid``, ``rand_make_invalid``,
+       ``rand_unsupported``, ``rand_unsupported_only``,
+       ``rand_memory_errors``. Each one favours the request it is named after
+       within a mix of the others.
+   * - Use case 1 traffic
+     - ``uc1_hot``, ``uc1_conflict``, ``uc1_all_types``, ``uc1_backpressure``,
+       ``uc1_same_id``, ``uc1_wrap_quick_snoops``, ``uc1_reset``,
+       ``uc1_stress``
+   * - Directed
+     - the tests in ``dv/tests/directed``, ``dv/tests/ecc`` and
+       ``dv/tests/reconfig``, and the ``case_`` tests
+   * - Performance
+     - ``test_hit_latency``, ``test_hit_bandwidth``, ``test_stream_miss``,
+       ``test_commit_stall``, ``test_retire_traffic``
+   * - Bank unit
+     - directed tests in ``dv/unit/bank/Makefile`` and the random tests
+       ``random``, ``random_narrow``, ``random_private``, ``random_reset``
+   * - Other units
+     - ``unit array``, ``unit axi``, ``unit bank_smoke``, ``unit errors``,
+       ``unit ingress``, ``unit regmap``, ``unit regs``, ``unit secded``,
+       ``unit sram``
+
+Requests
+--------
+
+Every supported request is answered as in the outcome table of the
+specification. The random test of each kind checks the data, the response
+and the directory state it leaves. The cover points below are taken at the
+AR or AW handshake of the block's own ports, decoded as the specification's
+tables decode them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 40 42
+
+   * - Request
+     - Tests
+     - Cover points
+   * - ReadShared
+     - ``rand_read_shared``, ``test_merged_readshared``, ``bank:read_miss_hit``
+     - ``fl2_top_cov.cover_read_shared``, ``fl2_top_cov.cover_read_is_shared``,
+       ``fl2_bank_decide_cov.cover_read_hit``
+   * - ReadUnique
+     - ``rand_read_unique``, ``uc1_all_types``
+     - ``fl2_top_cov.cover_read_unique``, ``fl2_bank_decide_cov.cover_hit_snoops``
+   * - CleanUnique
+     - ``rand_clean_unique``, ``test_backinval_vs_cleanunique``,
+       ``bank:clean_unique_lost``
+     - ``fl2_top_cov.cover_clean_unique``,
+       ``fl2_bank_decide_cov.cover_clean_unique_miss``
+   * - MakeUnique
+     - ``rand_make_unique``, ``test_makeunique_after_evict``,
+       ``test_makeunique_discard``
+     - ``fl2_top_cov.cover_make_unique``,
+       ``fl2_bank_decide_cov.cover_make_unique_miss``
+   * - CleanShared
+     - ``rand_clean_shared``, ``test_clean_shared_unique``,
+       ``bank:clean_shared_owner``
+     - ``fl2_top_cov.cover_clean_shared``,
+       ``fl2_bank_decide_cov.cover_clean_dirty_hit``,
+       ``fl2_bank_decide_cov.cover_clean_step``,
+       ``fl2_bank_decide_cov.cover_clean_rewritten``
+   * - CleanInvalid
+     - ``rand_clean_invalid``, ``bank:clean_after_evict``
+     - ``fl2_top_cov.cover_clean_invalid``,
+       ``fl2_bank_decide_cov.cover_clean_miss_drain``
+   * - MakeInvalid
+     - ``rand_make_invalid``, ``case_makeinvalid_discard``
+     - ``fl2_top_cov.cover_make_invalid``
+   * - ReadNoSnoop
+     - ``rand_read_nosnoop``
+     - ``fl2_top_cov.cover_read_nosnoop``
+   * - WriteNoSnoop
+     - ``rand_write_nosnoop``, ``test_nosnoop_fill_writeback``,
+       ``bank:write_hit_miss``
+     - ``fl2_top_cov.cover_write_nosnoop``,
+       ``fl2_bank_decide_cov.cover_write_nosnoop_miss``,
+       ``fl2_bank_decide_cov.cover_write_nosnoop_snoops``,
+       ``fl2_bank_decide_cov.cover_partial_write_merge``
+   * - WriteBack
+     - ``rand_write_back``, ``bank:evict_dirty``
+     - ``fl2_top_cov.cover_write_back``,
+       ``fl2_bank_decide_cov.cover_write_back_not_owner``
+   * - WriteClean
+     - ``rand_write_clean``, ``test_writeclean_merge``, ``case_writeclean_merge``
+     - ``fl2_top_cov.cover_write_clean``
+   * - Evict
+     - ``rand_evict``, ``case_evict_after_eviction``
+     - ``fl2_top_cov.cover_evict``
+   * - Unsupported and malformed
+     - ``rand_unsupported``, ``rand_unsupported_only``,
+       ``test_unsupported_status``, ``unit ingress``
+     - ``fl2_top_cov.cover_request_unsupported``,
+       ``fl2_ingress_read_cov.cover_read_unsupported``,
+       ``fl2_ingress_write_cov.cover_write_unsupported``,
+       ``fl2_top_cov.cover_read_slverr``, ``fl2_top_cov.cover_write_slverr``
+
+Per-port flow control and ordering are checked by the L1 models on every
+test. The cover points show that the ports ran full and that a WriteBack took
+the write buffer entry kept for it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Feature
+     - Tests
+     - Cover points
+   * - Read slots and write buffers full
+     - ``uc1_backpressure``, ``uc1_stress``, ``unit ingress``
+     - ``fl2_ingress_read_cov.cover_read_slots_full``,
+       ``fl2_ingress_write_cov.cover_write_bufs_full``
+   * - Entry kept for WriteBack, WriteClean and Evict
+     - ``test_nosnoop_fill_writeback``
+     - ``fl2_ingress_write_cov.cover_reserved_entry``
+   * - Same-ID order
+     - ``uc1_same_id``, ``test_same_id_one_way``
+     - none, checked by the L1 models
+
+Snoops
+------
+
+The block issues four snoop kinds and takes the answers the specification
+allows. We cover every answer class that the L1 rules permit for each kind,
+written as IsShared, PassDirty and DataTransfer. WasUnique is left out because
+the block does not use it, and the Error bit is always zero. The classes are
+the ``fl2_snoop_port_cov`` points below, where ``rs``, ``cs``, ``ci`` and
+``mi`` stand for ReadShared, CleanShared, CleanInvalid and MakeInvalid.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Answer
+     - Bits
+     - Cover points
+   * - line dropped, no data
+     - 0 0 0
+     - ``fl2_snoop_port_cov.cover_rs_invalid``,
+       ``fl2_snoop_port_cov.cover_cs_invalid``,
+       ``fl2_snoop_port_cov.cover_ci_invalid``,
+       ``fl2_snoop_port_cov.cover_mi_invalid``
+   * - line kept, no data
+     - 1 0 0
+     - ``fl2_snoop_port_cov.cover_rs_kept``, ``fl2_snoop_port_cov.cover_cs_kept``
+   * - clean data, line dropped
+     - 0 0 1
+     - ``fl2_snoop_port_cov.cover_rs_clean_data``,
+       ``fl2_snoop_port_cov.cover_cs_clean_data``,
+       ``fl2_snoop_port_cov.cover_ci_clean_data``
+   * - data, line kept
+     - 1 0 1
+     - ``fl2_snoop_port_cov.cover_rs_kept_data``,
+       ``fl2_snoop_port_cov.cover_cs_kept_data``
+   * - dirty data, line dropped
+     - 0 1 1
+     - ``fl2_snoop_port_cov.cover_rs_dirty_data``,
+       ``fl2_snoop_port_cov.cover_cs_dirty_data``,
+       ``fl2_snoop_port_cov.cover_ci_dirty_data``,
+       ``fl2_snoop_port_cov.cover_mi_dirty_data``
+   * - dirty data, line kept
+     - 1 1 1
+     - ``fl2_snoop_port_cov.cover_rs_kept_dirty_data``,
+       ``fl2_snoop_port_cov.cover_cs_kept_dirty_data``
+   * - data travels with a pending write
+     - 1 0 0
+     - ``fl2_snoop_port_cov.cover_rs_write_pending``,
+       ``fl2_snoop_port_cov.cover_ci_write_pending``,
+       ``fl2_snoop_port_cov.cover_mi_write_pending``
+
+Note that a CleanInvalid or MakeInvalid answered with IsShared high is legal
+only while the core has a WriteBack or WriteClean of the line pending, so
+those two points require it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Feature
+     - Tests
+     - Cover points
+   * - Snoop kinds on AC
+     - every random test, ``test_maint_ops`` for CleanShared and MakeInvalid
+       from maintenance
+     - ``fl2_top_cov.cover_snoop_read_shared``,
+       ``fl2_top_cov.cover_snoop_clean_shared``,
+       ``fl2_top_cov.cover_snoop_clean_invalid``,
+       ``fl2_top_cov.cover_snoop_make_invalid``
+   * - Clean owner answers without data
+     - ``test_clean_owner_snoop``, ``bank:clean_owner``
+     - ``fl2_snoop_port_cov.cover_rs_kept``
+   * - Owner keeps UniqueClean after CleanShared
+     - ``test_clean_shared_unique``, ``case_clean_owner_isshared``
+     - ``fl2_snoop_port_cov.cover_cs_kept_dirty_data``
+   * - CD ahead of its CR
+     - ``uc1_wrap_quick_snoops``, ``unit ingress``
+     - ``fl2_snoop_port_cov.cover_cd_before_cr``
+   * - Snoop held back by a RACK or WACK hold
+     - ``uc1_hot``, ``unit ingress``
+     - ``fl2_snoop_port_cov.cover_snoop_withdrawn``
+   * - Unsent read response discarded and the read repeated
+     - ``test_makeunique_discard``, ``test_same_id_one_way``,
+       ``case_stale_snoop_data``
+     - ``fl2_ingress_read_cov.cover_response_discarded``
+
+Requests that meet
+------------------
+
+A request that finds its line busy is NACKed back to its port and woken when
+the line is released. Writes from the L1s are never NACKed and merge into the
+transaction that holds the line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Situation
+     - Tests
+     - Cover points
+   * - Busy line, NACK and wake-up
+     - ``uc1_hot``, ``uc1_conflict``, ``bank:nack_wake``
+     - ``fl2_bank_decide_cov.cover_nack_busy_line``,
+       ``fl2_bank_cov.cover_wake_up``,
+       ``fl2_ingress_read_cov.cover_woken_at_nack``,
+       ``fl2_bank_decide_cov.cover_reservation_taken``
+   * - ReadShared merged onto a fill
+     - ``test_merged_readshared``, ``bank:merge_read_shared``
+     - ``fl2_bank_decide_cov.cover_merge_read``
+   * - Snoop meets a WriteBack or WriteClean of the line
+     - ``test_snoop_vs_writeback``, ``case_snoop_vs_writeback``,
+       ``case_backinval_vs_writeback``, ``bank:snoop_write_back``,
+       ``bank:evict_crossing_write``
+     - ``fl2_bank_decide_cov.cover_write_back_busy_line``,
+       ``fl2_bank_decide_cov.cover_write_back_eviction``
+   * - Evict meets a busy line
+     - ``case_snoop_then_evict``, ``rand_evict``
+     - ``fl2_bank_decide_cov.cover_evict_busy_line``
+   * - Request to a line being evicted
+     - ``test_makeunique_after_evict``, ``case_evict_after_eviction``
+     - ``fl2_bank_decide_cov.cover_nack_evicting_line``
+   * - No allowed way free in the set
+     - ``test_reserved_set_wait``, ``test_fill_error_ways``, ``bank:way_wait``
+     - ``fl2_bank_decide_cov.cover_way_wait``,
+       ``fl2_bank_decide_cov.cover_fill_error_waiter``
+   * - No MSHR free
+     - ``uc1_stress``, ``test_stream_miss``
+     - ``fl2_bank_decide_cov.cover_nack_no_mshr``,
+       ``fl2_bank_cov.cover_mshrs_full``
+
+Victims and memory
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Feature
+     - Tests
+     - Cover points
+   * - Miss into an invalid way, a clean victim and a dirty victim
+     - ``uc1_conflict``, ``test_dirty_victim_both``, ``bank:evict_dirty``
+     - ``fl2_bank_decide_cov.cover_miss_invalid_way``,
+       ``fl2_bank_decide_cov.cover_miss_clean_victim``,
+       ``fl2_bank_decide_cov.cover_miss_dirty_victim``
+   * - Back-invalidation, the requester included
+     - ``test_dirty_victim_both``, ``test_same_id_one_way``,
+       ``bank:evict_victim_holder``
+     - ``fl2_bank_decide_cov.cover_back_invalidation``,
+       ``fl2_bank_decide_cov.cover_back_invalidation_requester``
+   * - Held and reserved ways left out of the victim choice
+     - ``test_victim_reserved_way``, ``bank:victim_reserved``
+     - ``fl2_bank_decide_cov.cover_way_wait``
+   * - Write-back entries all in use
+     - ``test_retire_traffic``, ``uc1_stress``, ``unit axi``
+     - ``fl2_bank_cov.cover_write_back_full``
+   * - Memory read and write errors
+     - ``test_mem_read_error``, ``test_mem_write_error``,
+       ``rand_memory_errors``, ``bank:fill_error``
+     - ``fl2_top_cov.cover_mem_read_error``,
+       ``fl2_top_cov.cover_mem_write_error``,
+       ``fl2_bank_decide_cov.cover_fill_error``
+
+Array errors
+------------
+
+Errors are planted through the SRAM back door of the testbench, so these
+tests run on the large and small builds but not on ``large_nobackdoor``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Event
+     - Tests
+     - Cover points
+   * - Single-bit tag error, repeat from the corrected row
+     - ``test_ecc_single_tag``, ``test_stuck_tag_bit``, ``unit array``
+     - ``fl2_bank_cov.cover_tag_single``,
+       ``fl2_bank_decide_cov.cover_tag_error_repeat``,
+       ``fl2_bank_cov.cover_wake_tag_repeat``
+   * - Double-bit tag error, failed set
+     - ``test_tag_double_bit``, ``test_tag_double_dirty``
+     - ``fl2_bank_cov.cover_tag_double``,
+       ``fl2_bank_decide_cov.cover_tag_double_error``,
+       ``fl2_bank_decide_cov.cover_failed_set_slverr``
+   * - Single-bit data errors and the correction pass
+     - ``test_ecc_single_data``, ``test_ecc_correct_log``
+     - ``fl2_bank_cov.cover_data_single``, ``fl2_bank_cov.cover_correction_pass``
+   * - Double-bit data error in a clean line
+     - ``test_ecc_double_clean_data``
+     - ``fl2_bank_cov.cover_data_double_clean``
+   * - Double-bit data error in an L2-dirty line
+     - ``test_ecc_double_dirty``, ``bank:data_double_error``
+     - ``fl2_bank_cov.cover_data_double_dirty``
+   * - Partial write onto a failed word
+     - ``test_partial_write_ecc``
+     - ``fl2_bank_decide_cov.cover_merge_double_error``
+   * - Dirty line lost on eviction, walk or clean
+     - ``test_evict_double_dirty``, ``test_retire_double_dirty``,
+       ``test_maint_double_dirty``
+     - ``fl2_bank_cov.cover_lost_insert``, ``fl2_bank_cov.cover_walk_lost``,
+       ``fl2_reconfig_cov.cover_retire_lost_line``,
+       ``fl2_reconfig_cov.cover_maint_lost_line``
+   * - Reads of a lost line, and LOST_CLEAR
+     - ``test_lost_overflow``, ``test_retire_double_dirty``
+     - ``fl2_bank_decide_cov.cover_lost_line_slverr``,
+       ``fl2_bank_cov.cover_lost_clear``
+   * - Lost-line list full
+     - ``test_lost_overflow``, ``unit errors``
+     - ``fl2_bank_cov.cover_lost_overflow``
+   * - Memory errors in the log
+     - ``test_mem_read_error``, ``test_mem_write_error``
+     - ``fl2_bank_cov.cover_fill_error_report``,
+       ``fl2_bank_cov.cover_write_error_report``
+   * - Scrubber
+     - ``test_scrub_idle``, ``test_scrub_vs_writeback``, ``unit errors``
+     - ``fl2_bank_cov.cover_scrub_read``, ``fl2_bank_cov.cover_correction_pass``
+
+Registers and interrupts
+------------------------
+
+``test_regs_access`` and ``unit regs`` check the access type and reset value
+of every register and the four interrupt outputs, and ``unit regmap`` checks
+the C header against the register map. The interrupt cover points show each
+output rising in the top-level tests (``test_ecc_correct_log``,
+``test_ecc_double_dirty``, ``test_tag_double_bit``, ``test_retire_recommission``):
+``fl2_top_cov.cover_irq_corrected``, ``fl2_top_cov.cover_irq_uncorrectable``,
+``fl2_top_cov.cover_irq_fatal`` and ``fl2_top_cov.cover_irq_maint``.
+
+Commit, retirement and maintenance
+----------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Feature
+     - Tests
+     - Cover points
+   * - Commit of new masks
+     - ``test_commit_alloc``, ``test_commit_isolation``, ``bank:commit_victim``
+     - ``fl2_reconfig_cov.cover_commit_accepted``,
+       ``fl2_reconfig_cov.cover_commit_finished``,
+       ``fl2_bank_cov.cover_commit_applied``, ``fl2_bank_cov.cover_commit_done``
+   * - Commit after a miss chose a victim the new masks forbid
+     - ``test_commit_forbidden_victim``
+     - ``fl2_bank_cov.cover_commit_old_fills``
+   * - Rejected commands
+     - ``test_retire_rejected``
+     - ``fl2_reconfig_cov.cover_commit_rejected``,
+       ``fl2_reconfig_cov.cover_retire_rejected``,
+       ``fl2_reconfig_cov.cover_recommission_rejected``,
+       ``fl2_reconfig_cov.cover_maint_rejected``
+   * - Commands written before initialisation ends
+     - ``test_first_cycle_commands``, ``test_first_cycle_access``
+     - ``fl2_reconfig_cov.cover_commit_before_init``,
+       ``fl2_reconfig_cov.cover_walk_before_init``
+   * - Retirement under traffic and recommissioning
+     - ``test_retire_recommission``, ``test_retire_traffic``,
+       ``bank:retire_walk``
+     - ``fl2_reconfig_cov.cover_retire_accepted``,
+       ``fl2_reconfig_cov.cover_retire_finished``,
+       ``fl2_reconfig_cov.cover_recommission_accepted``,
+       ``fl2_bank_cov.cover_walk_retire``,
+       ``fl2_bank_decide_cov.cover_walk_snoops``
+   * - Walker meets a held line or runs out of room
+     - ``test_walker_fill``, ``test_walker_cleanunique``, ``bank:retire_fill``
+     - ``fl2_bank_decide_cov.cover_walk_revisit``,
+       ``fl2_bank_cov.cover_walk_no_room``
+   * - Commit while a retirement runs
+     - ``test_retire_rejected``
+     - ``fl2_reconfig_cov.cover_commit_during_retire``
+   * - Maintenance kinds
+     - ``test_maint_ops``, ``bank:maint_clean``, ``bank:maint_range``
+     - ``fl2_reconfig_cov.cover_maint_clean``,
+       ``fl2_reconfig_cov.cover_maint_invalidate``,
+       ``fl2_reconfig_cov.cover_maint_clean_invalidate``,
+       ``fl2_bank_cov.cover_walk_clean``, ``fl2_bank_cov.cover_walk_invalidate``,
+       ``fl2_bank_cov.cover_walk_clean_invalidate``
+   * - Maintenance scopes
+     - ``test_maint_ops``, ``bank:maint_range``
+     - ``fl2_reconfig_cov.cover_maint_entry``,
+       ``fl2_reconfig_cov.cover_maint_all``,
+       ``fl2_reconfig_cov.cover_maint_range``,
+       ``fl2_reconfig_cov.cover_maint_range_large``,
+       ``fl2_reconfig_cov.cover_maint_finished``,
+       ``fl2_bank_cov.cover_walk_entry``, ``fl2_bank_cov.cover_walk_all``,
+       ``fl2_bank_cov.cover_walk_range``
+
+Reset and performance
+---------------------
+
+``test_reset_mid_traffic``, ``uc1_reset`` and ``bank:random_reset`` reset
+the block under traffic and check it afterwards from random SRAM contents.
+``test_first_cycle_access`` issues requests on every port and on APB in the
+first cycle after reset. The performance limits of the specification are
+measured by ``test_hit_latency``, ``test_hit_bandwidth``,
+``test_commit_stall``, ``test_retire_traffic`` and ``test_stream_miss``,
+whose figures are in the README. These have no cover points of their own.
+
+Coverage
+--------
+
+``make coverage`` builds the top-level testbench of the large and small
+builds with Verilator's line, branch and user coverage, runs every test of
+the top-level lists on both, then builds and runs the bank unit tests the
+same way. It merges the data with ``verilator_coverage`` and runs
+``dv/coverage/report.py``, which prints line and branch coverage per RTL unit
+(the folders under ``rtl/``) and in total, and the cover points hit and
+missed. The report fails when the total line or branch coverage is under
+90%, when a cover point named in this plan is missed or missing from the
+design, when a cover point of the design is not named here, when a run left
+no data, or when a file or line it needs is missing or cannot be parsed. Test
+verdicts are not judged here, because ``make test`` does that, so a test that
+fails for a known issue still adds its coverage.
+
+A line counts as covered when every Verilator line point on it was reached,
+in any instance of either build. Verilator puts line points on procedural
+statements only, so continuous assignments are not counted. Branches are the
+``if`` and ``else`` arms, the arms of ``?:`` inside procedural code, and the
+``case`` items. The ``large_nobackdoor`` build and the unit testbenches other
+than the bank one are not part of the run. The first runs two tests that
+also run on the large build, and the top-level tests already reach every
+line of the other units.
+
+Exclusions are kept in ``dv/coverage/exclusions.tsv``, each with its reason,
+and a row that no longer matches a line fails the report.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Excluded
+     - Reason
+   * - ``rtl/*/*_sva.sv``, ``rtl/*/*_cov.sv``
+     - bound checkers and cover point modules, verification code kept beside
+       the units
+   * - SRAM wrapper code under ``FL2_SRAM_BACKDOOR``
+     - testbench back door, never synthesized
+   * - constant functions of ``fl2_secded_enc`` and ``fl2_secded_dec``
+     - evaluated at elaboration, never run in simulation
+   * - ``NUM_BANKS == 1`` arms of the AXI master's ID helpers
+     - taken only by the formal build
+   * - default arms of the reconfiguration steps, the snoop queue state and
+       the MSHR staging state
+     - every encoding is named or never written, so they cannot be reached
