@@ -508,3 +508,41 @@ and a row that no longer matches a line fails the report.
    * - default arms of the reconfiguration steps, the snoop queue state and
        the MSHR staging state
      - every encoding is named or never written, so they cannot be reached
+
+Gaps
+----
+
+The last run (its scope is stated with the figures in the README) left these
+lines and branches unreached. None of them is excluded, because each can
+happen in the block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Scenario not reached
+   * - ``fl2_bank_decide``
+     - an owner's WriteBack or WriteClean whose strobes cover part of a
+       word, meeting a busy line (the L1 models write whole lines back)
+   * - ``fl2_bank_decide``
+     - a WriteBack or WriteClean from a core that is not the owner, and an
+       Evict that no longer hits, meeting a line being evicted
+   * - ``fl2_bank_decide``
+     - a read of a lost line by the request that held the line's reservation
+   * - ``fl2_mshr_entries``, ``fl2_mshr_stage``
+     - a tag error found by a completion or merge pass, which cancels the pass
+   * - ``fl2_scrubber``
+     - a scrub read that is due but waits for its pipeline slot
+   * - ``fl2_ingress_dispatch``, ``fl2_ingress_read``
+     - a read and a write of one line taken by a port in the same cycle, and
+       a data response arriving in the cycle its line's snoop is announced
+   * - ``fl2_err_log``
+     - an error counter reaching its maximum
+   * - ``fl2_reconfig``
+     - MAINT_STATUS.error, reached only by ``test_maint_double_dirty``, and
+       a way number at or above ``NUM_WAYS``, which only the small build
+       can write
+   * - ``fl2_regs_err``
+     - SCRUB_INTERVAL written below its minimum, and LOST_SELECT naming a
+       bank at or above ``NUM_BANKS``, which only the small build can write
