@@ -118,14 +118,13 @@ SG13G2 PDK under `$PDK_ROOT`.
 | bandwidth lost to the retirement, same traffic and seed without retirement | at most 15% | 8.2% (2.09 to 1.92 ACE data beats per cycle) | `make perf-retire` |
 | worst setup slack, large build, slow corner, 12.5 ns | at least 0 ns | -2.635 ns, 1,593 failing endpoints (not met) | `make synth` |
 | cells, flops, SRAM macros, area (large build) | none stated | 654,794 cells, 103,034 flops, 120 macros, 24.77 mm2 | `make synth` |
+| line coverage of `rtl/` | at least 90% | 99.8% (1,613 of 1,616 lines) | `make coverage` |
+| branch coverage of `rtl/` | at least 90% | 98.4% (1,002 of 1,018 branches) | `make coverage` |
+| cover points of the test plan | every one hit | 139 of 140 (not met) | `make coverage` |
 
 ## Coverage
 
-| figure | target | measured | make target |
-|---|---|---|---|
-| line coverage of `rtl/` | at least 90% | 99.8% (1,613 of 1,616 lines) | `make coverage` |
-| branch coverage of `rtl/` | at least 90% | 98.4% (1,002 of 1,018 branches) | `make coverage` |
-| cover points of the test plan | every one hit | 139 of 140 | `make coverage` |
+The coverage figures in the table above break down by unit as follows.
 
 | unit | lines | branches |
 |---|---|---|
