@@ -539,10 +539,6 @@ happen in the block.
        a data response arriving in the cycle its line's snoop is announced
    * - ``fl2_err_log``
      - an error counter reaching its maximum
-   * - ``fl2_reconfig``
-     - MAINT_STATUS.error, reached only by ``test_maint_double_dirty``, and
-       a way number at or above ``NUM_WAYS``, which only the small build
-       can write
    * - ``fl2_regs_err``
      - SCRUB_INTERVAL written below its minimum, and LOST_SELECT naming a
        bank at or above ``NUM_BANKS``, which only the small build can write

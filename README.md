@@ -119,8 +119,8 @@ SG13G2 PDK under `$PDK_ROOT`.
 | worst setup slack, large build, slow corner, 12.5 ns | at least 0 ns | -2.635 ns, 1,593 failing endpoints (not met) | `make synth` |
 | cells, flops, SRAM macros, area (large build) | none stated | 654,794 cells, 103,034 flops, 120 macros, 24.77 mm2 | `make synth` |
 | line coverage of `rtl/` | at least 90% | 99.8% (1,613 of 1,616 lines) | `make coverage` |
-| branch coverage of `rtl/` | at least 90% | 98.4% (1,002 of 1,018 branches) | `make coverage` |
-| cover points of the test plan | every one hit | 139 of 140 (not met) | `make coverage` |
+| branch coverage of `rtl/` | at least 90% | 98.6% (1,004 of 1,018 branches) | `make coverage` |
+| cover points of the test plan | every one hit | 140 of 140 | `make coverage` |
 
 ## Coverage
 
@@ -133,20 +133,19 @@ The coverage figures in the table above break down by unit as follows.
 | bank | 945 of 948 | 521 of 530 |
 | ingress | 332 of 332 | 194 of 196 |
 | mem | 9 of 9 | 4 of 4 |
-| regs | 197 of 197 | 165 of 170 |
+| regs | 197 of 197 | 167 of 170 |
 | snoop | 68 of 68 | 68 of 68 |
 
 These figures come from the steps of `make coverage` run one at a time on a machine shared
-with other builds: the large build with coverage counters (19 minutes to build) and its 85
-top-level tests (23 minutes at three tests in parallel), and the bank unit tests of both
-builds with coverage counters (6.5 minutes with their builds). The small top-level build was
-queued but not built in time, so its tests and `test_maint_double_dirty` are not in the
-figures, and `make coverage` has not run end to end. Verilator puts line points on
-procedural statements only, so continuous assignments are not counted. The lines and
-branches left uncovered, and the exclusions with their reasons, are listed in
-`doc/test_plan.rst` (Coverage and Gaps). The missed cover point is `fl2_reconfig_cov.cover_maint_lost_line`
-(a dirty line with a double-bit error lost by a maintenance walk), which no test reached
-before `test_maint_double_dirty` was written.
+with other builds, and `make coverage` has not run end to end. The large build with coverage
+counters took 19 minutes to build and its 85 top-level tests 23 minutes at three in
+parallel. That build was made before `test_maint_double_dirty` was written and before the
+per-test dispatch of the testbench landed, so the large figures do not include that test.
+The small build took 4 minutes to build with the new dispatch and its 83 tests 7 minutes,
+and the bank unit tests of both builds took 6.5 minutes with their builds. Verilator puts
+line points on procedural statements only, so continuous assignments are not counted. The
+lines and branches left uncovered, and the exclusions with their reasons, are listed in
+`doc/test_plan.rst` (Coverage and Gaps).
 
 ## Soak result
 
@@ -212,9 +211,8 @@ but do not fail it. The other known issues are:
 | commit stall at the top level | `test_commit_stall` on the large build sees a read complete up to 888 cycles later in a run with commits than in the same run without them, against the limit of 16; the bank unit test measures a stall of 2 cycles, and whether the top-level difference is a stall or the other allocations that the new masks cause has not been analysed |
 | allocation check during a retirement | the testbench accepts a line in a retiring way only if its memory read went out within 8 cycles of the RETIRE write; the specification does not state such a window |
 | file size | `fl2_bank.sv` has about 640 lines that are not blank or comments, past the guide of about 600 lines of logic, most of them instance connections of the bank's units; it has not been split |
-| coverage run time | `make coverage` builds two testbenches with coverage counters and runs every top-level test on both, which took about 50 minutes for the large build alone on a shared machine, so it is not proposed for CI |
-| coverage figures | the small top-level build and `test_maint_double_dirty` are not yet in the coverage figures, and `make coverage` has not run end to end (see Coverage) |
-| `test_maint_double_dirty` | written for the missed cover point `fl2_reconfig_cov.cover_maint_lost_line` and not yet run, because no testbench build slot came free in time |
+| coverage run time | `make coverage` builds two testbenches with coverage counters and runs every top-level test on both, which took about 40 minutes for the large build alone on a shared machine, so it is not proposed for CI |
+| coverage figures | `make coverage` has not run end to end, and `test_maint_double_dirty` has run on the small build only (see Coverage) |
 | `make formal` | fails: no proof task reaches a completed transaction within its time, see Formal proofs. The `prove` task passed steps 0 to 21 of 28 in 70 minutes and was stopped in step 22, `deep` (abc bmc3) passed frames 0 to 22 in 20 minutes before it was stopped, and `cover` was not run to the end |
 | progress bound of the formal build | 128 cycles in the Performance limits of the specification, not proved, only checked by the walk |
 | proof harness scope | the L1s use one line only, so evictions, back-invalidation, victim write-backs and way reservations are never exercised by the proofs or the walk; MakeInvalid is left out because it discards the last written value; no L1 writes the line while a WriteNoSnoop of it is outstanding; the watched byte is fixed at byte 39, the other bytes are zero and the data arrays start at zero; APB is tied off and the memory never answers an error |
