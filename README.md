@@ -137,7 +137,9 @@ The coverage figures in the table above break down by unit as follows.
 | snoop | 68 of 68 | 68 of 68 |
 
 These figures come from the steps of `make coverage` run one at a time on a machine shared
-with other builds, and `make coverage` has not run end to end. The large build with coverage
+with other builds, and `make coverage` has not run end to end. They were measured on the RTL
+before the write-back priority and way-walker changes that landed with main at `c4098a0`,
+and have not been measured since. The large build with coverage
 counters took 19 minutes to build and its 85 top-level tests 23 minutes at three in
 parallel. That build was made before `test_maint_double_dirty` was written and before the
 per-test dispatch of the testbench landed, so the large figures do not include that test.
