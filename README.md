@@ -74,7 +74,8 @@ The build is selected by the file list: `rtl/fl2_large.f`, `rtl/fl2_small.f` or
   header in `sw/include/fl2_regs.h`.
 
 The specification is `doc/interface.rst`, the design is explained in
-`doc/architecture.rst`, and the review of the plan is kept in `doc/design_review.rst`.
+`doc/architecture.rst`, the review of the plan is kept in `doc/design_review.rst`, and
+`doc/test_plan.rst` maps the features to their tests and cover points.
 
 ## Running the checks
 
@@ -93,6 +94,7 @@ make -k -j4 --output-sync=target lint elab test mutants
 | `make perf-commit`, `make perf-retire` | the top-level commit stall and way retirement measurements alone (the commit stall test fails, see the known issues) |
 | `make soak` | every random and use case 1 test on seeds 1 to 20 on both builds, one summary line per test (not in CI) |
 | `make mutants` | proves the equivalent rows, then applies each of the 30 planted one-line RTL faults to a copy of the RTL and runs its test, which must fail unless the row is waived (see `dv/mutants/README.rst`) |
+| `make coverage` | line and branch coverage of `rtl/` and the cover points of `doc/test_plan.rst`, over every top-level test on the large and small builds and the bank unit tests; fails under 90% or on a cover point that is missed (not in CI, see Coverage below) |
 | `make synth` | full-size synthesis of the large build and slow-corner timing (not in CI, 19 minutes on an otherwise quiet 8-core machine) |
 | `make model` | the Murphi models of the protocol and the bank pipeline (not in CI, needs the Debian package rumur) |
 | `make formal` | the random walk of the proof harness, a bounded proof of the coherence invariants on the formal build and two reach witnesses (not in CI, about 50 minutes from the task times below, see Formal proofs) |
@@ -116,6 +118,36 @@ SG13G2 PDK under `$PDK_ROOT`.
 | bandwidth lost to the retirement, same traffic and seed without retirement | at most 15% | 8.2% (2.09 to 1.92 ACE data beats per cycle) | `make perf-retire` |
 | worst setup slack, large build, slow corner, 12.5 ns | at least 0 ns | -2.635 ns, 1,593 failing endpoints (not met) | `make synth` |
 | cells, flops, SRAM macros, area (large build) | none stated | 654,794 cells, 103,034 flops, 120 macros, 24.77 mm2 | `make synth` |
+| line coverage of `rtl/` | at least 90% | 99.8% (1,613 of 1,616 lines) | `make coverage` |
+| branch coverage of `rtl/` | at least 90% | 98.6% (1,004 of 1,018 branches) | `make coverage` |
+| cover points of the test plan | every one hit | 140 of 140 | `make coverage` |
+
+## Coverage
+
+The coverage figures in the table above break down by unit as follows.
+
+| unit | lines | branches |
+|---|---|---|
+| array | 12 of 12 | 12 of 12 |
+| axi | 50 of 50 | 38 of 38 |
+| bank | 945 of 948 | 521 of 530 |
+| ingress | 332 of 332 | 194 of 196 |
+| mem | 9 of 9 | 4 of 4 |
+| regs | 197 of 197 | 167 of 170 |
+| snoop | 68 of 68 | 68 of 68 |
+
+These figures come from the steps of `make coverage` run one at a time on a machine shared
+with other builds, and `make coverage` has not run end to end. They were measured on the RTL
+before the write-back priority and way-walker changes that landed with main at `c4098a0`,
+and have not been measured since. The large build with coverage
+counters took 19 minutes to build and its 85 top-level tests 23 minutes at three in
+parallel. That build was made before `test_maint_double_dirty` was written and before the
+per-test dispatch of the testbench landed, so the large figures do not include that test.
+The small build took 4 minutes to build with the new dispatch and its 83 tests 7 minutes,
+and the bank unit tests of both builds took 6.5 minutes with their builds. Verilator puts
+line points on procedural statements only, so continuous assignments are not counted. The
+lines and branches left uncovered, and the exclusions with their reasons, are listed in
+`doc/test_plan.rst` (Coverage and Gaps).
 
 ## Soak result
 
@@ -192,9 +224,10 @@ but do not fail it. The other known issues are:
 | commit stall at the top level | `test_commit_stall` on the large build sees a read complete up to 888 cycles later in a run with commits than in the same run without them, against the limit of 16; the bank unit test measures a stall of 2 cycles, and whether the top-level difference is a stall or the other allocations that the new masks cause has not been analysed |
 | allocation check during a retirement | the testbench accepts a line in a retiring way only if its memory read went out within 8 cycles of the RETIRE write; the specification does not state such a window |
 | file size | `fl2_bank.sv` has about 640 lines that are not blank or comments, past the guide of about 600 lines of logic, most of them instance connections of the bank's units; it has not been split |
-| coverage target | not built yet |
 | depth of the formal proofs | `bmc` proves the properties for the first 36 cycles after reset only, which holds the first read of the watched byte and a first handover between the cores but nothing longer; single writer and inclusion have no unbounded proof (PDR on single writer timed out at its 15-minute limit with about nine frames open, PDR on inclusion not run); the cover statements of the harness are run by no task, because the smtbmc cover task never finished |
 | formal proofs and the current RTL | the proof tasks ran on the RTL of main `55c540d` and have not been rerun on the bank changes of `c4098a0` (write-back priority, walker waits); the formal build elaborates with them and the walk passes |
 | progress bound of the formal build | 128 cycles in the Performance limits of the specification, not proved, because the bounded run stops at 36 cycles and no unbounded engine has closed; only the walk checks it (longest request 78 cycles) |
 | proof harness scope | the L1s use one line only, so evictions, back-invalidation, victim write-backs and way reservations are never exercised by the proofs or the walk; MakeInvalid is left out because it discards the last written value; no L1 writes the line while a WriteNoSnoop of it is outstanding; the watched byte is fixed at byte 39, the other bytes are zero and the data arrays start at zero; the proofs fix the tag of the watched line (0x965a3c) and leave only its set free, while the walk keeps the whole address random; APB is tied off and the memory never answers an error |
 | bound checker in simulation | `fl2_coherence_sva` watches one line per run, that of the first request after reset unless the plusarg `+coherence_pick=N` names request N, and no test list or soak run passes the plusarg yet; requests before the watch begins are not followed, so a core that already holds the line is not checked; data and memory properties have no port-level version, because an L1 store is silent |
+| coverage run time | `make coverage` builds two testbenches with coverage counters and runs every top-level test on both, which took about 40 minutes for the large build alone on a shared machine, so it is not proposed for CI |
+| coverage figures | `make coverage` has not run end to end, and the large figures do not include `test_maint_double_dirty` (see Coverage) |
