@@ -762,6 +762,8 @@ addition, the following give SLVERR:
 
 * a memory read error while filling the line, for the requester and for
   every request merged onto that fill, with no allocation,
+* a memory read error on the refetch of a failed clean line, for the reads
+  that wait on the refetch (`Refetch of a clean line`_),
 * a request that misses in a set marked failed by a tag double-bit error
   (`Array errors`_), until the next reset, WriteBack, WriteClean, Evict,
   CleanShared and CleanInvalid included,
@@ -994,6 +996,10 @@ line ahead of it.
    * - Correction pass meets a newer write to the line
      - The newer write discards the corrected copy, so the newer data is
        never overwritten (see `Array errors`_)
+   * - Requests meet the refetch of a failed clean line
+     - ReadShared and ReadNoSnoop merge onto it, WriteBack, WriteClean and
+       Evict merge into it, and the others wait for it (see `Refetch of a
+       clean line`_)
    * - Commit and retirement at once
      - Both proceed. A retired or retiring way is never allocated, whatever
        the masks say.
@@ -1226,12 +1232,12 @@ are those of ``IRQ_STATUS``.
        a correction pass (see below). Bit 0.
      - 0
      - Built
-   * - Double-bit error, clean line, on a read
-     - The line is to be refetched from memory and the request completed
-       normally. Until the refetch is built the read is answered as for an
-       L2-dirty line, but without an interrupt.
+   * - Double-bit error, clean line, on a read or a scrub read
+     - The line is refetched from memory into the same way, and the read
+       completes normally with the refetched data (see `Refetch of a clean
+       line`_). No interrupt bit is set.
      - 1
-     - SLVERR built, refetch planned
+     - Built
    * - Double-bit error, L2-dirty line, on a read
      - Every beat is SLVERR and the line is left in place, so later reads
        fail too. Bit 1.
@@ -1239,11 +1245,10 @@ are those of ``IRQ_STATUS``.
      - Built
    * - Double-bit error in a word that a partial write merges into
      - A failed word is never re-encoded. An L2-dirty line fails the write
-       with SLVERR. A clean line is to be refetched and the write then
-       merged. Until the refetch is built a clean line also fails the write
-       with SLVERR.
+       with SLVERR and bit 1. A clean line is refetched, and the write is
+       then merged and answered OKAY.
      - 1 or 2
-     - SLVERR built, refetch planned
+     - Built
    * - Double-bit error in an L2-dirty line being evicted, walked or cleaned
      - If an L1 owner returns dirty data in its snoop response, that data is
        written and nothing is lost. Otherwise the line is not written to
@@ -1265,6 +1270,70 @@ are those of ``IRQ_STATUS``.
        raised, because a later read of the lost line could return stale data
      - none
      - Built
+
+Refetch of a clean line
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A clean line has a good copy in memory, so a double-bit data error in it
+costs a memory read and nothing else. The bank reads the whole line from
+memory (one AR of the line, with the ID of one of the bank's MSHRs) and
+writes it into the way that holds the line, with fresh check bits. The tag
+entry, its holders and owner, and the pseudo-LRU bits are left as they were.
+The refetch is started by whichever read finds the failure: a demand read
+(ReadNoSnoop, ReadShared or ReadUnique), the merge read of a partial write, or
+a scrub read. It takes one of the ``INTERNAL_MSHRS`` MSHRs of its bank.
+
+For example, core 1 sends ReadShared X, X is clean and held SharedClean by
+core 0, and word 2 of X decodes with a double-bit error. The bank reads X
+from memory, writes it into the same way, and answers core 1 with the
+memory data, IsShared high and OKAY. Core 0 stays a holder and sees no
+snoop. ``ERR_INFO`` gets class 1 with X's bank, set and way, ``ERR_ADDR``
+gets X, and ``ERR_UNCORRECTABLE`` goes up by one.
+
+The following rules decide the cases around a refetch.
+
+* The request that found the failure is answered only after the refetch,
+  from the refetched line. A read keeps its place in the per-ID order of its
+  port. A ReadShared from a core other than the owner snoops the owner
+  again, as any read would.
+* One failure is reported once. Repeated reads of the line before the
+  refetch starts are not reported again.
+* A bank queues one refetch at a time. A read that finds a second failed
+  clean line in the bank while the queue is taken is repeated until it can
+  queue its own, and each of its repeats is reported.
+* A read that snoops an owner which answers with data never reads the L2
+  copy. The snoop data replaces the failed copy, so no failure is found and
+  nothing is refetched. An owner that answers without data leaves the L2
+  copy in use, and the failure then leads to a refetch.
+* ReadShared and ReadNoSnoop requests that meet the refetch merge onto it,
+  so there is one memory read, and are served from the refetched line. Every
+  other request except WriteBack, WriteClean and Evict waits and is
+  performed after the refetch, as for any transaction on the line.
+* WriteBack, WriteClean and Evict merge into the refetch as into any
+  transaction. The 64-bit words that a merged write covers keep the written
+  data, and the refetch fills only the other words. A WriteBack or
+  WriteClean whose strobes cover only part of a 64-bit word would have to
+  merge with the failed data, so it is repeated inside the block until the
+  refetch has ended and then merged as usual.
+* A line that is L2-dirty when the refetch would start is not refetched,
+  because memory is stale. Its failed word then gives the L2-dirty outcome.
+* The memory read of a refetch waits for the B of any write-back of the line
+  that is still pending, so it returns the written data.
+* A corrected copy of the same row that is still waiting for its correction
+  pass is discarded by the refetch write. A correction pass that comes first
+  writes the same data, because the row had not changed since its read.
+* A clean line with a double-bit error found by an eviction is logged with
+  class 1 and not refetched, because the line leaves the L2 and its copy is
+  not written to memory. Clean lines are not read by the way walker or by a
+  clean, so their failures are not found there.
+
+If the memory read of the refetch fails, the refetch writes nothing and the
+line stays in place with its failed word. The read error is logged with
+class 4 and interrupt bit 1. ReadShared and ReadNoSnoop requests merged onto
+the refetch are answered SLVERR, and so is the first request woken after it
+if that is a read or a partial write. Other waiting requests proceed in turn.
+The next read of the line finds the failure again, is logged again with
+class 1 and starts a new refetch.
 
 A line on a bank's lost-line list has no good copy left. While it is listed,
 a ReadNoSnoop, ReadShared, ReadUnique or CleanUnique of it is answered SLVERR
@@ -1289,8 +1358,9 @@ While ``SCRUB_CTRL.enable`` is set and initialisation has finished, each
 bank's scrubber reads one way of one set every ``SCRUB_INTERVAL`` cycles
 (counted from the previous scrub read), going through the ways of a set and
 then to the next set. A scrub read checks the tag row of its set and the data
-row of its way, with the outcomes above, and changes nothing else. Ways that
-are retired and entries that are invalid are not checked. A scrub read that
+row of its way, with the outcomes above, and changes nothing else apart from
+the refetch of a failed clean line. Ways that are retired, entries that are
+invalid and ways that a transaction holds at that moment are not checked. A scrub read that
 finds a single-bit tag error is dropped after the row is rewritten, and the
 scrubber moves on. A full sweep of the large build at the default interval
 takes 1,024 x 4,096 cycles, about 52 ms at 80 MHz.
@@ -1583,8 +1653,8 @@ Built registers
    * -
      - [1]
      - W1C, RW
-     - Uncorrectable error (data double-bit, memory read or write error,
-       lost line)
+     - Uncorrectable error (data double-bit in an L2-dirty line, memory
+       read or write error, lost line)
    * -
      - [2]
      - W1C, RW
