@@ -180,7 +180,8 @@ package fl2_pkg;
     WORK_CLEAN            = 3'd1,
     WORK_INVALIDATE       = 3'd2,
     WORK_CLEAN_INVALIDATE = 3'd3,
-    WORK_SCRUB            = 3'd4
+    WORK_SCRUB            = 3'd4,
+    WORK_REFETCH          = 3'd5
   } work_kind_e;
 
   typedef enum logic [1:0] {

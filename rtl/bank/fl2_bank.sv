@@ -129,9 +129,19 @@ module fl2_bank
   logic walk_grant;
   logic scrub_grant;
 
-  // Scrubber, which also carries the correction passes
+  // Scrubber, which also carries the correction passes and the refetch of failed clean
+  // lines
   logic correct_valid;
   line_addr_t correct_line;
+  logic refetch_valid;
+  line_addr_t refetch_line;
+  way_idx_t refetch_way;
+  logic refetch_busy;
+  logic refetch_p2;
+  line_addr_t refetch_queued;
+  way_idx_t refetch_queued_way;
+  logic walk_room;
+  logic p2_walk_revisit;
 
   fl2_scrubber #(
       .BANK_ID(BANK_ID)
@@ -142,6 +152,15 @@ module fl2_bank
       .interval(cfg.scrub_interval),
       .correct_valid(correct_valid),
       .correct_line(correct_line),
+      .refetch_valid(refetch_valid),
+      .refetch_line(refetch_line),
+      .refetch_way(refetch_way),
+      .room(walk_room),
+      .revisit(p2_walk_revisit),
+      .refetch_busy(refetch_busy),
+      .refetch_p2(refetch_p2),
+      .refetch_queued(refetch_queued),
+      .refetch_queued_way(refetch_queued_way),
       .req(scrub_req),
       .grant(scrub_grant)
   );
@@ -152,7 +171,6 @@ module fl2_bank
 
   // Walker results from P2 and the MSHRs working for it
   logic p2_walk;
-  logic p2_walk_revisit;
   logic [NUM_MSHRS-1:0] work_mshrs;
   line_addr_t walk_first;
   line_addr_t walk_last;
@@ -355,7 +373,9 @@ module fl2_bank
   line_data_t stage_write_data;
   logic stage_write_error;
   logic self_wake_valid;
-  wake_t self_wake;
+  core_mask_t self_wake_ports;
+  logic read_clean;
+  logic refetch_event;
   logic mshr_wake_valid;
   wake_t mshr_wake;
 
@@ -387,10 +407,11 @@ module fl2_bank
       .data_rdata(arr.data_rdata),
       .data_rd_single(arr.data_rd_single),
       .data_rd_double(arr.data_rd_double),
+      .read_clean(read_clean),
       .rsp_valid(rsp.valid),
       .rsp(rsp.rsp),
       .self_wake_valid(self_wake_valid),
-      .self_wake(self_wake),
+      .self_wake_ports(self_wake_ports),
       .wb_write(wb_line_write),
       .wb_write_entry(wb_line_entry),
       .wb_write_data(wb_line_data),
@@ -399,12 +420,13 @@ module fl2_bank
       .stage_write_data(stage_write_data),
       .stage_write_error(stage_write_error),
       .data_single_event(errors.data_single),
-      .data_double_event(errors.data_double)
+      .data_double_event(errors.data_double),
+      .refetch_event(refetch_event)
   );
 
-  // Wake-ups come from retirements in P2 or from a tag-error repeat, never both at once
-  assign rsp.wake_valid = mshr_wake_valid || self_wake_valid;
-  assign rsp.wake = self_wake_valid ? self_wake : mshr_wake;
+  // Repeats are woken by the MSHRs in a free wake-up cycle
+  assign rsp.wake_valid = mshr_wake_valid;
+  assign rsp.wake = mshr_wake;
 
   // MSHRs, snoops and write-backs
   logic [NUM_MSHRS-1:0] snoop_done;
@@ -480,6 +502,8 @@ module fl2_bank
       .r_data(mem.r_data),
       .r_resp(mem.r_resp),
       .r_last(mem.r_last),
+      .repeat_valid(self_wake_valid),
+      .repeat_ports(self_wake_ports),
       .wake_valid(mshr_wake_valid),
       .wake(mshr_wake),
       .fill_error_event(errors.fill_error)
@@ -565,10 +589,9 @@ module fl2_bank
   logic [MSHR_COUNT_W:0] work_mshr_count;
   logic [WB_COUNT_W+1:0] work_wb_count;
   logic [1:0] work_in_flight;
-  logic walk_room;
 
   assign work_p1 = p1_valid && p1_op.pass == PASS_WORK;
-  assign work_in_flight = 2'(work_p1) + 2'(p2_walk);
+  assign work_in_flight = 2'(work_p1) + 2'(p2_walk || refetch_p2);
 
   always_comb begin
     work_mshr_count = (MSHR_COUNT_W + 1)'(work_in_flight);
@@ -674,6 +697,14 @@ module fl2_bank
       .pipe_data_row(pipe_data_row),
       .read_tag(read_tag),
       .read_checked(read_checked),
+      .refetch_event(refetch_event),
+      .refetch_busy(refetch_busy),
+      .refetch_queued(refetch_queued),
+      .refetch_queued_way(refetch_queued_way),
+      .read_clean(read_clean),
+      .refetch_valid(refetch_valid),
+      .refetch_line(refetch_line),
+      .refetch_way(refetch_way),
       .events(errors),
       .ar_valid(mem.ar_valid),
       .ar_ready(mem.ar_ready),

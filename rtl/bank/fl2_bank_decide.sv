@@ -3,7 +3,8 @@
 // From the entry that the tag match found, the directory works out the snoops and the
 // next entry, and we decide what P2 does: the tag and data writes, the MSHR command, the
 // write-back allocation and the response. A tag error overrides the decision at the end,
-// so the syndromes never hold up the rest of it.
+// so the syndromes never hold up the rest of it. A clean line whose data failed is
+// refetched by an internal MSHR that fills the same way and leaves the entry alone.
 module fl2_bank_decide
   import fl2_pkg::*;
   import fl2_bank_pkg::*;
@@ -113,6 +114,7 @@ module fl2_bank_decide
   logic walk_held;
   op_e walk_opcode;
   logic work_mshr;
+  logic refetch_op;
 
   assign walk_way = p1_op.by_line ? hit_way : p1_op.way;
   // An MSHR that kept its entry for the walker is taken over by the visit, or released
@@ -125,6 +127,7 @@ module fl2_bank_decide
       : (p1_cam.line_hit && !walk_kept) || p1_cam.victim_hit
         || (hit && p1_cam.set_ways[hit_way] && !walk_kept);
   assign work_mshr = p1_op.pass == PASS_COMPLETE && work_mshrs[p1_op.mshr];
+  assign refetch_op = p1_op.pass == PASS_WORK && p1_op.work == WORK_REFETCH;
 
   always_comb begin
     unique case (p1_op.work)
@@ -274,6 +277,13 @@ module fl2_bank_decide
                 n_entry = write_entry;
                 n_mcmd.cmd = MCMD_WROTE;
                 n_mcmd.idx = p1_cam.line_idx;
+              end else if (hit && writer_is_owner && p1_cam.line_refetch) begin
+                // A merge read would find the failed word, so the write comes back after
+                // the refetch. It cannot wait in line, because a snooping transaction
+                // after the refetch may be waiting for exactly this write.
+                n_rsp_valid = 1'b1;
+                n_rsp_kind  = RSP_NACK;
+                n_self_wake = 1'b1;
               end else if (hit && writer_is_owner) begin
                 n_read = 1'b1;
                 n_to_stage = 1'b1;
@@ -304,8 +314,9 @@ module fl2_bank_decide
             n_rsp_mshr  = p1_cam.line_idx;
             n_mcmd.cmd  = MCMD_WAIT_LINE;
             n_mcmd.idx  = p1_cam.line_idx;
-          end else if (own_reservation && p1_cam.error_ports[p1_op.port]) begin
-            // The fill this request waited on failed
+          end else if (own_reservation && p1_cam.error_ports[p1_op.port]
+              && (is_read_op || p1_op.partial)) begin
+            // The fill or refetch this request waited on failed
             n_rsp_valid = 1'b1;
             n_rsp_error = 1'b1;
             n_mcmd.cmd  = MCMD_RELEASE;
@@ -445,6 +456,15 @@ module fl2_bank_decide
           if (p1_info.drain) begin
             n_tag_we   = 1'b0;
             n_entry_we = 1'b0;
+          end else if (p1_info.refetch) begin
+            // Words that a merged write replaced keep the written data, and the entry is
+            // left as the merged writes made it. A failed refetch changes nothing.
+            n_tag_we = 1'b0;
+            n_entry_we = 1'b0;
+            n_mcmd.error = p1_info.fill_error;
+            n_data_we = !p1_info.fill_error;
+            n_from_staging = 1'b1;
+            n_word_mask = ~strb_words(p1_strb);
           end else if (p1_info.miss && (p1_info.fill_error || lost_read)) begin
             // Failed fill, or one that read memory after a write of the line failed:
             // drop the reservation, the victim is already gone
@@ -501,7 +521,12 @@ module fl2_bank_decide
           n_mcmd.idx  = p1_op.mshr;
           n_mcmd.cmd  = MCMD_MERGE_DONE;
           n_rsp_valid = 1'b1;
-          if (p1_info.merge_error || !hit) begin
+          if (p1_info.merge_error && p1_info.standalone && hit && !entry.dirty) begin
+            // The failed word of a clean line is refetched, and the write comes back for it
+            n_rsp_kind  = RSP_NACK;
+            n_rsp_mshr  = '0;
+            n_self_wake = 1'b1;
+          end else if (p1_info.merge_error || !hit) begin
             n_rsp_error = 1'b1;
           end else begin
             n_data_we = 1'b1;
@@ -545,8 +570,24 @@ module fl2_bank_decide
             n_tag_we = 1'b1;
             n_entry_we = 1'b1;
             n_entry = hit_entry;
-          end else if (p1_op.work == WORK_SCRUB && !p1_op.by_line) begin
-            // A scrub read only reads its way, and the bank makes any correction write
+          end else if (refetch_op) begin
+            if (line_busy || p1_cam.victim_hit) begin
+              n_walk_revisit = 1'b1;
+            end else if (hit && hit_way == p1_op.way && !entry.dirty) begin
+              // A reserved line is taken over, and its waiters stay reserved behind us
+              n_mcmd.cmd = MCMD_ALLOC;
+              n_mcmd.idx = p1_cam.line_idx;
+              n_mcmd.alloc.op = OP_READ_NOSNOOP;
+              n_mcmd.alloc.line = p1_op.line;
+              n_mcmd.alloc.way = hit_way;
+              n_mcmd.alloc.miss = 1'b1;
+              n_mcmd.alloc.refetch = 1'b1;
+              n_mcmd.alloc.takeover = line_reserved;
+            end
+          end else if (p1_op.work == WORK_SCRUB && !p1_op.by_line
+              && !p1_cam.set_ways[p1_op.way]) begin
+            // A scrub read only reads its way, and the bank makes any correction write.
+            // A way that an MSHR holds is being changed, so it is left for the next sweep.
             n_read = 1'b1;
           end
 
@@ -625,8 +666,8 @@ module fl2_bank_decide
         n_mcmd.error = 1'b0;
         n_mcmd.victim_write = 1'b0;
         n_mcmd.merge_pass = internal && p1_op.pass == PASS_MERGE;
-        // Walker work holds no MSHR yet and comes back as a revisit instead
-        n_walk_revisit = walk_op;
+        // Walker work and a refetch hold no MSHR yet and come back as a revisit instead
+        n_walk_revisit = walk_op || refetch_op;
         if (p1_op.pass == PASS_WORK) begin
           n_mcmd.cmd = MCMD_NONE;
         end

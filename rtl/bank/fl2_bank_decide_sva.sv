@@ -1,15 +1,25 @@
 // Assertions on the P1 decision, bound into fl2_bank_decide
 module fl2_bank_decide_sva
+  import fl2_pkg::*;
   import fl2_bank_pkg::*;
 (
-    input logic  clk,
-    input logic  rst_n,
-    input logic  p1_valid,
+    input logic clk,
+    input logic rst_n,
+    input logic p1_valid,
     input pass_e p1_pass,
-    input logic  tag_error,
-    input logic  failed,
-    input logic  victim_ok,
-    input logic  set_any
+    input way_idx_t p1_way,
+    input mshr_info_t p1_info,
+    input logic tag_error,
+    input logic failed,
+    input logic victim_ok,
+    input logic set_any,
+    input logic hit,
+    input way_idx_t hit_way,
+    input tag_entry_t entry,
+    input logic n_tag_we,
+    input logic n_entry_we,
+    input logic n_rsp_valid,
+    input mshr_cmd_t n_mcmd
 );
 
   default clocking cb @(posedge clk);
@@ -21,6 +31,24 @@ module fl2_bank_decide_sva
                    |-> set_any)
   else $error("no allowed way in the set and no MSHR holding one");
 
+  // Refetch: only a clean line in the named way, with no victim, snoop or response, and
+  // memory is stale for anything else
+  assert property (p1_valid && n_mcmd.cmd == MCMD_ALLOC && n_mcmd.alloc.refetch
+                   |-> p1_pass == PASS_WORK && hit && hit_way == p1_way && entry.valid
+                       && !entry.dirty && n_mcmd.alloc.way == hit_way && n_mcmd.alloc.miss
+                       && n_mcmd.alloc.work && !n_mcmd.alloc.victim
+                       && n_mcmd.alloc.snoop_targets == '0)
+  else $error("refetch allocated for a line that is not clean in its way");
+
+  // The completion of a refetch leaves the entry and answers nobody
+  assert property (p1_valid && p1_pass == PASS_COMPLETE && p1_info.refetch && !tag_error
+                   |-> !n_tag_we && !n_entry_we && !n_rsp_valid)
+  else $error("refetch completion changed the tag entry or answered");
+
+  assert property (p1_valid && p1_pass == PASS_COMPLETE && p1_info.refetch
+                   |-> n_mcmd.cmd inside {MCMD_RETIRE, MCMD_CANCEL})
+  else $error("refetch completion that neither retires nor repeats");
+
 endmodule
 
 bind fl2_bank_decide fl2_bank_decide_sva u_bank_decide_sva (
@@ -28,8 +56,17 @@ bind fl2_bank_decide fl2_bank_decide_sva u_bank_decide_sva (
     .rst_n(rst_n),
     .p1_valid(p1_valid),
     .p1_pass(p1_op.pass),
+    .p1_way(p1_op.way),
+    .p1_info(p1_info),
     .tag_error(tag_error),
     .failed(failed),
     .victim_ok(victim_ok),
-    .set_any(p1_cam.set_any)
+    .set_any(p1_cam.set_any),
+    .hit(hit),
+    .hit_way(hit_way),
+    .entry(entry),
+    .n_tag_we(n_tag_we),
+    .n_entry_we(n_entry_we),
+    .n_rsp_valid(n_rsp_valid),
+    .n_mcmd(n_mcmd)
 );

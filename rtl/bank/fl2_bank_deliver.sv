@@ -3,6 +3,8 @@
 // The data RAM output arrives decoded in this cycle. A completion pass instead takes its
 // line from a copy of the staging register made in P2, so the staging register is free
 // again one cycle earlier. Partial writes merge their strobed bytes over the line here.
+// A read that finds its clean line failed is NACKed here and repeated once the line has
+// been refetched.
 module fl2_bank_deliver
   import fl2_pkg::*;
   import fl2_bank_pkg::*;
@@ -38,12 +40,13 @@ module fl2_bank_deliver
     input line_data_t data_rdata,
     input word_mask_t data_rd_single,
     input word_mask_t data_rd_double,
+    input logic read_clean,
 
     // Deliveries
     output logic rsp_valid,
     output rsp_t rsp,
     output logic self_wake_valid,
-    output wake_t self_wake,
+    output core_mask_t self_wake_ports,
     output logic wb_write,
     output wb_idx_t wb_write_entry,
     output line_data_t wb_write_data,
@@ -52,7 +55,8 @@ module fl2_bank_deliver
     output line_data_t stage_write_data,
     output logic stage_write_error,
     output logic data_single_event,
-    output logic data_double_event
+    output logic data_double_event,
+    output logic refetch_event
 );
 
   // P3 registers
@@ -135,6 +139,12 @@ module fl2_bank_deliver
     end
   end
 
+  // Read of a failed clean line
+  logic refetch_nack;
+
+  assign refetch_nack = p3_rsp_valid && p3_rsp_kind == RSP_DATA && !p3_rsp_line && read_failed
+      && read_clean;
+
   // Response
   always_comb begin
     rsp = '0;
@@ -149,13 +159,18 @@ module fl2_bank_deliver
     if (p3_rsp_kind == RSP_DATA && !rsp.error) begin
       rsp.data = p3_rsp_line ? p3_line : data_rdata;
     end
+    if (refetch_nack) begin
+      rsp.kind  = RSP_NACK;
+      rsp.error = 1'b0;
+      rsp.mshr  = '0;
+    end
   end
 
   assign rsp_valid = p3_rsp_valid;
 
-  assign self_wake_valid = p3_self_wake;
-  assign self_wake.ports = core_mask_t'(1) << p3_port;
-  assign self_wake.mshr = '0;
+  // The wake-up of a repeat is sent later by the MSHRs, on MSHR 0
+  assign self_wake_valid = p3_self_wake || refetch_nack;
+  assign self_wake_ports = core_mask_t'(1) << p3_port;
 
   // Write-back entry and staging register
   assign wb_write = p3_to_wb;
@@ -168,5 +183,6 @@ module fl2_bank_deliver
 
   assign data_single_event = p3_read && (data_rd_single != '0);
   assign data_double_event = read_failed;
+  assign refetch_event = read_failed && !p3_to_wb;
 
 endmodule

@@ -3,7 +3,8 @@
 // We rebuild each report from what the pipeline already carries: the tag row checked in
 // P1, the data row read in P1 with its tag entry carried to P3 where the decode is known,
 // the line each MSHR asked memory for, and the line of a write that came back with an
-// error. fl2_err_queue then sends them one per cycle.
+// error. fl2_err_queue then sends them one per cycle. The same P3 record tells whether a
+// failed data row belongs to a clean line, which is then refetched.
 module fl2_bank_errors
   import fl2_pkg::*;
   import fl2_bank_pkg::*;
@@ -25,6 +26,16 @@ module fl2_bank_errors
     input logic [ROW_W-1:0] pipe_data_row,
     output tag_t read_tag,
     output logic read_checked,
+
+    // Refetch of a failed clean line
+    input logic refetch_event,
+    input logic refetch_busy,
+    input line_addr_t refetch_queued,
+    input way_idx_t refetch_queued_way,
+    output logic read_clean,
+    output logic refetch_valid,
+    output line_addr_t refetch_line,
+    output way_idx_t refetch_way,
 
     // Error events and the lines they need
     input bank_errors_t events,
@@ -139,8 +150,16 @@ module fl2_bank_errors
   err_report_t [ERR_SOURCES-1:0] err_found_report;
   logic data_error;
 
+  // A repeated read of a line whose refetch is still queued finds the same failure, which
+  // was reported once already
+  logic refetch_repeat;
+  line_addr_t p3_read_line;
+
+  assign p3_read_line = make_line(p3_data_read.entry.tag, p3_data_read.set, BANK_ID);
+  assign refetch_repeat = events.data_double && refetch_busy
+      && refetch_queued_way == p3_data_read.way && refetch_queued == p3_read_line;
   assign data_error = (events.data_single || events.data_double) && p3_data_read.read
-      && p3_data_read.entry.valid;
+      && p3_data_read.entry.valid && !refetch_repeat;
 
   always_comb begin
     err_found = '0;
@@ -202,5 +221,11 @@ module fl2_bank_errors
 
   assign read_tag = p1_data_read.entry.tag;
   assign read_checked = p1_data_read.entry.valid;
+
+  // Refetch
+  assign read_clean = p3_data_read.read && p3_data_read.entry.valid && !p3_data_read.entry.dirty;
+  assign refetch_valid = refetch_event && read_clean;
+  assign refetch_line = p3_read_line;
+  assign refetch_way = p3_data_read.way;
 
 endmodule

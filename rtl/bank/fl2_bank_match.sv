@@ -148,7 +148,7 @@ module fl2_bank_match
   way_idx_t walk_way;
   tag_entry_t walk_entry;
 
-  assign walk_op = p1_pass == PASS_WORK && p1_work != WORK_SCRUB;
+  assign walk_op = p1_pass == PASS_WORK && !(p1_work inside {WORK_SCRUB, WORK_REFETCH});
   assign walk_by_way = !p1_by_line;
   assign walk_way = walk_by_way ? p1_way : hit_way;
   assign walk_entry = walk_by_way ? row_fixed[p1_way] : hit_entry_raw;

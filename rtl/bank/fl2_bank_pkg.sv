@@ -109,6 +109,7 @@ package fl2_bank_pkg;
     logic line_hit;
     logic line_reserved;
     logic line_mergeable;
+    logic line_refetch;
     mshr_idx_t line_idx;
     core_mask_t reserved_ports;
     core_mask_t error_ports;
@@ -144,6 +145,8 @@ package fl2_bank_pkg;
     logic rewritten;
     logic buffered;
     logic merge_error;
+    logic standalone;
+    logic refetch;
     core_mask_t snooped;
     core_mask_t kept;
     core_mask_t passed_dirty;
@@ -207,6 +210,7 @@ package fl2_bank_pkg;
     logic clean_wb;
     logic drain;
     logic work;
+    logic refetch;
   } mshr_alloc_t;
 
   typedef struct packed {

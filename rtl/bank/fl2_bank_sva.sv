@@ -15,7 +15,9 @@ module fl2_bank_sva
     input logic rsp_is_write,
     input slot_idx_t rsp_slot,
     input logic self_wake_valid,
+    input core_mask_t self_wake_ports,
     input logic mshr_wake_valid,
+    input wake_t mshr_wake,
 
     // Snoops
     input logic [NUM_CORES-1:0] snp_req_valid,
@@ -84,8 +86,36 @@ module fl2_bank_sva
   assert property (rsp_valid |-> outstanding[rsp_port][rsp_is_write][rsp_slot])
   else $error("response to port %0d slot %0d that has no request", rsp_port, rsp_slot);
 
-  assert property (!(self_wake_valid && mshr_wake_valid))
-  else $error("two wake-ups in one cycle");
+  // A repeated request is woken on MSHR 0 soon after its NACK. The wake-up waits only for
+  // cycles in which P2 names MSHR 0 or an MSHR retires, so 64 cycles is a generous bound.
+  localparam int unsigned REPEAT_BOUND = 64;
+
+  logic [NUM_CORES-1:0] repeat_pending;
+  logic [NUM_CORES-1:0][6:0] repeat_age;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      repeat_pending <= '0;
+      repeat_age <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NUM_CORES; p++) begin
+        if (mshr_wake_valid && mshr_wake.mshr == '0 && mshr_wake.ports[p]) begin
+          repeat_pending[p] <= 1'b0;
+          repeat_age[p] <= '0;
+        end else if (repeat_pending[p]) begin
+          repeat_age[p] <= repeat_age[p] + 1'b1;
+        end
+        if (self_wake_valid && self_wake_ports[p]) begin
+          repeat_pending[p] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NUM_CORES; p++) begin : gen_repeat
+    assert property (32'(repeat_age[p]) < REPEAT_BOUND)
+    else $error("port %0d not woken within %0d cycles of its repeat", p, REPEAT_BOUND);
+  end
 
   // Snoop requests hold until taken
   for (genvar c = 0; c < NUM_CORES; c++) begin : gen_snoop
@@ -131,7 +161,9 @@ bind fl2_bank fl2_bank_sva u_bank_sva (
     .rsp_is_write(rsp.rsp.is_write),
     .rsp_slot(rsp.rsp.slot),
     .self_wake_valid(self_wake_valid),
+    .self_wake_ports(self_wake_ports),
     .mshr_wake_valid(mshr_wake_valid),
+    .mshr_wake(mshr_wake),
     .snp_req_valid(snp.req_valid),
     .snp_req_ready(snp.req_ready),
     .snp_req(snp.req),

@@ -71,7 +71,9 @@ module fl2_mshr
     input logic r_last,
 
     // Wake-ups
-    output logic  wake_valid,
+    input logic repeat_valid,
+    input core_mask_t repeat_ports,
+    output logic wake_valid,
     output wake_t wake,
 
     output logic fill_error_event
@@ -143,6 +145,8 @@ module fl2_mshr
       .r_id(r_id),
       .r_resp(r_resp),
       .r_last(r_last),
+      .repeat_valid(repeat_valid),
+      .repeat_ports_in(repeat_ports),
       .wake_valid(wake_valid),
       .wake(wake),
       .fill_error_event(fill_error_event)

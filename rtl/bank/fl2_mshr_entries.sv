@@ -82,8 +82,10 @@ module fl2_mshr_entries
     input logic [1:0] r_resp,
     input logic r_last,
 
-    // Wake-ups
-    output logic  wake_valid,
+    // Wake-ups, and ports to wake on MSHR 0 for a repeat
+    input logic repeat_valid,
+    input core_mask_t repeat_ports_in,
+    output logic wake_valid,
     output wake_t wake,
 
     output logic fill_error_event
@@ -111,6 +113,7 @@ module fl2_mshr_entries
   logic fill_last[NUM_MSHRS];
   logic fill_error[NUM_MSHRS];
   logic prep[NUM_MSHRS];
+  logic refetch[NUM_MSHRS];
   logic drain[NUM_MSHRS];
   logic merge[NUM_MSHRS];
   logic clean_wait[NUM_MSHRS];
@@ -137,6 +140,7 @@ module fl2_mshr_entries
         query_cam.line_reserved = state[m] == M_RESERVED;
         query_cam.line_mergeable = state[m] == M_ACTIVE && miss[m] && !fill_error[m]
             && (op[m] inside {OP_READ_SHARED, OP_READ_NOSNOOP});
+        query_cam.line_refetch = refetch[m];
         query_cam.reserved_ports = reserved_ports[m];
         query_cam.error_ports = error_ports[m];
       end
@@ -292,6 +296,7 @@ module fl2_mshr_entries
     pass_info.miss = miss[m];
     pass_info.fill_error = fill_error[m];
     pass_info.prep = prep[m];
+    pass_info.refetch = refetch[m];
     pass_info.drain = drain[m];
     pass_info.clean_written = clean_written[m];
     pass_info.rewritten = rewritten[m];
@@ -305,6 +310,7 @@ module fl2_mshr_entries
       pass_req.port = stage_merge.port;
       pass_req.slot = stage_merge.slot;
       pass_info.merge_error = stage_error;
+      pass_info.standalone = stage_merge.standalone;
     end
   end
 
@@ -412,10 +418,17 @@ module fl2_mshr_entries
     end
   end
 
+  // Repeats (a tag-error repeat, a read that found its clean line failed, a partial write
+  // waiting for a refetch) are woken on MSHR 0 in a cycle with no other wake-up, so a
+  // wake-up from P2 is never lost to them
+  core_mask_t repeat_ports;
+  logic repeat_wake;
   logic due_wake;
 
-  // A tag-error repeat sends its own wake-up from P3 in the next cycle
-  assign due_wake = due_any && !retire_now && !(cmd.cmd inside {MCMD_RELEASE, MCMD_REPEAT});
+  assign repeat_wake = repeat_ports != '0 && !retire_now && cmd.cmd != MCMD_RELEASE
+      && !(cmd.cmd != MCMD_NONE && ci == '0);
+  assign due_wake = due_any && !retire_now && !(cmd.cmd inside {MCMD_RELEASE, MCMD_REPEAT})
+      && !repeat_wake;
 
   // Memory read issue
   logic [NUM_MSHRS-1:0] ar_want;
@@ -477,6 +490,7 @@ module fl2_mshr_entries
         fill_last[m] <= 1'b0;
         fill_error[m] <= 1'b0;
         prep[m] <= 1'b0;
+        refetch[m] <= 1'b0;
         drain[m] <= 1'b0;
         merge[m] <= 1'b0;
         clean_wait[m] <= 1'b0;
@@ -492,6 +506,7 @@ module fl2_mshr_entries
         way_waiters[m] <= '0;
       end
       way_wake_due <= '0;
+      repeat_ports <= '0;
       running <= 1'b0;
       wake_valid <= 1'b0;
       wake <= '0;
@@ -550,6 +565,13 @@ module fl2_mshr_entries
         way_waiters[due_idx] <= way_waiters[due_idx] & ~due_ports[due_idx];
         way_wake_due[due_idx] <= 1'b0;
       end
+      repeat_ports <= (repeat_wake ? '0 : repeat_ports) | (repeat_valid ? repeat_ports_in : '0);
+      if (repeat_wake) begin
+        wake_valid <= 1'b1;
+        wake.ports <= repeat_ports;
+        wake.mshr <= '0;
+        line_waiters[0] <= line_waiters[0] & ~repeat_ports;
+      end
 
       // Snoop data answered after a merged write is newer than that write
       for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
@@ -587,6 +609,7 @@ module fl2_mshr_entries
           fill_last[ci] <= 1'b0;
           fill_error[ci] <= 1'b0;
           prep[ci] <= cmd.alloc.prep;
+          refetch[ci] <= cmd.alloc.refetch;
           drain[ci] <= cmd.alloc.drain;
           merge[ci] <= cmd.alloc.merge;
           clean_wait[ci] <= cmd.alloc.clean_wb;
@@ -599,7 +622,10 @@ module fl2_mshr_entries
           error_ports[ci] <= '0;
           walk_kept[ci] <= 1'b0;
           if (cmd.alloc.takeover) begin
-            reserved_ports[ci] <= reserved_ports[ci] & ~cmd_port;
+            // A refetch that takes over a reserved line keeps the reservation for its waiter
+            if (!cmd.alloc.refetch) begin
+              reserved_ports[ci] <= reserved_ports[ci] & ~cmd_port;
+            end
           end else begin
             line_waiters[ci] <= '0;
             reserved_ports[ci] <= '0;
@@ -697,14 +723,16 @@ module fl2_mshr_entries
         if (retire_reserve != '0 || walk_keep) begin
           state[ci] <= M_RESERVED;
           reserved_ports[ci] <= retire_reserve;
-          error_ports[ci] <= cmd.error ? merged_ports[ci] : '0;
-          way_valid[ci] <= !cmd.error && !drain[ci]
+          // A failed refetch leaves its line in place, and every read it woke fails
+          error_ports[ci] <= !cmd.error ? '0 : refetch[ci] ? retire_reserve : merged_ports[ci];
+          way_valid[ci] <= !(cmd.error && !refetch[ci]) && !drain[ci]
               && !(op[ci] inside {OP_CLEAN_INVALID, OP_MAKE_INVALID});
         end else begin
           state[ci] <= M_FREE;
           way_valid[ci] <= 1'b0;
         end
         miss[ci] <= 1'b0;
+        refetch[ci] <= 1'b0;
         victim[ci] <= 1'b0;
         ar_hold[ci] <= 1'b0;
       end

@@ -10,6 +10,8 @@ module fl2_mshr_sva
     input way_idx_t way[NUM_MSHRS],
     input logic way_valid[NUM_MSHRS],
     input logic victim[NUM_MSHRS],
+    input logic miss[NUM_MSHRS],
+    input logic refetch[NUM_MSHRS],
     input tag_t victim_tag[NUM_MSHRS],
     input mshr_cmd_e cmd_kind,
     input mshr_idx_t cmd_idx,
@@ -131,6 +133,20 @@ module fl2_mshr_sva
   assert property (ar_valid && ar_ready |-> state[ar_id] == M_ACTIVE)
   else $error("memory read for idle MSHR %0d", ar_id);
 
+  // A refetch fills the way its line holds, evicts nothing, and is the only transaction
+  // on its line
+  for (genvar m = 0; m < NUM_MSHRS; m++) begin : gen_refetch
+    assert property (refetch[m] |-> state[m] == M_ACTIVE && miss[m] && way_valid[m] && !victim[m])
+    else $error("refetch MSHR %0d is not an active fill of its own way", m);
+
+    for (genvar n = 0; n < NUM_MSHRS; n++) begin : gen_other
+      if (n != m) begin : gen_pair
+        assert property (refetch[m] && state[n] != M_FREE |-> line[n] != line[m])
+        else $error("MSHRs %0d and %0d both hold the line of a refetch", m, n);
+      end
+    end
+  end
+
 endmodule
 
 bind fl2_mshr_entries fl2_mshr_sva u_mshr_sva (
@@ -141,6 +157,8 @@ bind fl2_mshr_entries fl2_mshr_sva u_mshr_sva (
     .way(way),
     .way_valid(way_valid),
     .victim(victim),
+    .miss(miss),
+    .refetch(refetch),
     .victim_tag(victim_tag),
     .cmd_kind(cmd.cmd),
     .cmd_idx(cmd.idx),

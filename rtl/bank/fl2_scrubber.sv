@@ -4,7 +4,8 @@
 // every way of a set and then the next set. The interval counts from the grant of the
 // previous operation, so a busy pipeline stretches the sweep instead of bunching
 // operations up. A correction found by a demand read or by a scrub is queued here as a
-// by-line operation and offered ahead of the next scrub read.
+// by-line operation and offered ahead of the next scrub read, and so is the refetch of a
+// clean line whose data failed, which takes an MSHR from the internal pool.
 module fl2_scrubber
   import fl2_pkg::*;
   import fl2_bank_pkg::*;
@@ -17,6 +18,15 @@ module fl2_scrubber
     input logic [23:0] interval,
     input logic correct_valid,
     input line_addr_t correct_line,
+    input logic refetch_valid,
+    input line_addr_t refetch_line,
+    input way_idx_t refetch_way,
+    input logic room,
+    input logic revisit,
+    output logic refetch_busy,
+    output logic refetch_p2,
+    output line_addr_t refetch_queued,
+    output way_idx_t refetch_queued_way,
     output work_req_t req,
     input logic grant
 );
@@ -57,20 +67,77 @@ module fl2_scrubber
   // later scrub or read of the line
   logic correct_pending;
   line_addr_t correct_queued;
+  logic correct_grant;
+
+  assign correct_grant = grant && req.by_line && req.kind == WORK_SCRUB;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       correct_pending <= 1'b0;
       correct_queued  <= '0;
-    end else if (correct_valid && (!correct_pending || (grant && req.by_line))) begin
+    end else if (correct_valid && (!correct_pending || correct_grant)) begin
       correct_pending <= 1'b1;
       correct_queued  <= correct_line;
-    end else if (grant && req.by_line) begin
+    end else if (correct_grant) begin
       correct_pending <= 1'b0;
     end
   end
 
-  // Request, corrections first
+  // One queued refetch. P2 of the granted operation says whether it must be offered
+  // again (line held, no MSHR or a tag error); otherwise the MSHR took it or the line no
+  // longer needs it.
+  typedef enum logic [1:0] {
+    REFETCH_IDLE  = 2'd0,
+    REFETCH_OFFER = 2'd1,
+    REFETCH_SENT  = 2'd2
+  } refetch_state_e;
+
+  refetch_state_e refetch_state;
+  logic [1:0] refetch_flight;
+  logic refetch_grant;
+
+  assign refetch_grant = grant && req.kind == WORK_REFETCH;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refetch_state  <= REFETCH_IDLE;
+      refetch_flight <= '0;
+    end else begin
+      refetch_flight <= {refetch_flight[0], refetch_grant};
+      unique case (refetch_state)
+        REFETCH_IDLE: begin
+          if (refetch_valid) begin
+            refetch_state <= REFETCH_OFFER;
+          end
+        end
+        REFETCH_OFFER: begin
+          if (refetch_grant) begin
+            refetch_state <= REFETCH_SENT;
+          end
+        end
+        REFETCH_SENT: begin
+          if (refetch_flight[1]) begin
+            refetch_state <= revisit ? REFETCH_OFFER : REFETCH_IDLE;
+          end
+        end
+        default: begin
+          refetch_state <= REFETCH_IDLE;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (refetch_state == REFETCH_IDLE && refetch_valid) begin
+      refetch_queued <= refetch_line;
+      refetch_queued_way <= refetch_way;
+    end
+  end
+
+  assign refetch_busy = refetch_state != REFETCH_IDLE;
+  assign refetch_p2   = refetch_flight[1];
+
+  // Request: corrections, then the refetch, then scrub reads
   always_comb begin
     req = '0;
     req.kind = WORK_SCRUB;
@@ -78,6 +145,12 @@ module fl2_scrubber
       req.valid = 1'b1;
       req.by_line = 1'b1;
       req.line = correct_queued;
+    end else if (refetch_state == REFETCH_OFFER && room) begin
+      req.valid = 1'b1;
+      req.kind = WORK_REFETCH;
+      req.by_line = 1'b1;
+      req.line = refetch_queued;
+      req.way = refetch_queued_way;
     end else begin
       req.valid = enable && due;
       req.by_line = 1'b0;

@@ -7,6 +7,7 @@ module fl2_scrubber_sva
     input logic rst_n,
     input logic enable,
     input logic [23:0] interval,
+    input logic room,
     input work_req_t req,
     input logic grant
 );
@@ -18,12 +19,22 @@ module fl2_scrubber_sva
   assert property (grant |-> req.valid)
   else $error("scrub grant without a request");
 
-  assert property (req.valid |-> req.kind == WORK_SCRUB && !req.may_alloc_wb)
+  assert property (req.valid |-> req.kind inside {WORK_SCRUB, WORK_REFETCH} && !req.may_alloc_wb)
   else $error("scrub request of the wrong kind");
 
+  assert property (req.valid && req.kind == WORK_REFETCH |-> req.by_line && room)
+  else $error("refetch offered without a line or without room in the internal pool");
+
   // A correction pass waits for its grant unchanged
-  assert property (req.valid && req.by_line && !grant |=> req.valid && req.by_line && $stable(req.line))
+  assert property (req.valid && req.by_line && req.kind == WORK_SCRUB && !grant
+                   |=> req.valid && req.by_line && req.kind == WORK_SCRUB && $stable(req.line))
   else $error("correction pass withdrawn or changed before its grant");
+
+  // A refetch gives way only to a correction pass or a full internal pool
+  assert property (req.valid && req.kind == WORK_REFETCH && !grant
+                   |=> !room || req.kind == WORK_SCRUB && req.by_line
+                       || req.kind == WORK_REFETCH && $stable(req.line) && $stable(req.way))
+  else $error("refetch withdrawn or changed before its grant");
 
   assert property (req.valid && !req.by_line && !grant && enable
                    |=> req.valid && (req.by_line || $stable(req.line) && $stable(req.way)))
@@ -52,6 +63,7 @@ bind fl2_scrubber fl2_scrubber_sva u_scrubber_sva (
     .rst_n(rst_n),
     .enable(enable),
     .interval(interval),
+    .room(room),
     .req(req),
     .grant(grant)
 );

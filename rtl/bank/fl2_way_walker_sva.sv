@@ -30,7 +30,8 @@ module fl2_way_walker_sva
     end
   end
 
-  assert property (mshr_cmd.cmd == MCMD_ALLOC && mshr_cmd.alloc.miss
+  // A refetch fills the way its line already holds, which may be retiring
+  assert property (mshr_cmd.cmd == MCMD_ALLOC && mshr_cmd.alloc.miss && !mshr_cmd.alloc.refetch
                    |-> !retired_p1[mshr_cmd.alloc.way])
   else $error("allocation into retired way %0d", mshr_cmd.alloc.way);
 
@@ -51,7 +52,8 @@ module fl2_way_walker_sva
   assert property (p2_walk == $past(walk_grant, 2))
   else $error("walk outcome without a visit two cycles earlier");
 
-  assert property (mshr_cmd.cmd == MCMD_ALLOC && mshr_cmd.alloc.work |-> p2_walk)
+  assert property (mshr_cmd.cmd == MCMD_ALLOC && mshr_cmd.alloc.work && !mshr_cmd.alloc.refetch
+                   |-> p2_walk)
   else $error("work MSHR allocated by an operation that is not a walker visit");
 
   // A walk is not finished while one of its MSHRs is still working

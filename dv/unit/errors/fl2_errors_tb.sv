@@ -84,6 +84,15 @@ module fl2_errors_tb;
       .interval(scrub_interval),
       .correct_valid(correct_valid),
       .correct_line(correct_line),
+      .refetch_valid(1'b0),
+      .refetch_line('0),
+      .refetch_way('0),
+      .room(1'b1),
+      .revisit(1'b0),
+      .refetch_busy(),
+      .refetch_p2(),
+      .refetch_queued(),
+      .refetch_queued_way(),
       .req(scrub_req),
       .grant(scrub_grant)
   );
