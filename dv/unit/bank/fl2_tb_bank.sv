@@ -889,6 +889,271 @@ module fl2_tb_bank;
     expect_true(!model.requests[id].error, "read after the repair answered SLVERR");
   endtask
 
+  // Two bits of one word of the line's data row, through the back door
+  task automatic break_word(line_addr_t line, int unsigned way, int unsigned word);
+    int unsigned row;
+    row = model.line_set(line) * NUM_WAYS + way;
+    @(negedge clk);
+    fl2_sram_backdoor_pkg::bd_flip(model.data_path, row, word * WORD_W + 7);
+    fl2_sram_backdoor_pkg::bd_flip(model.data_path, row, word * WORD_W + 50);
+  endtask
+
+  // The data row holds the line's latest value with good check bytes
+  function automatic void expect_row_repaired(line_addr_t line, int way, string what);
+    if (way < 0) return;
+    expect_true(model.read_data_row(model.line_set(line), way) == model.shadow_value(line),
+                $sformatf("%s: the refetched row does not hold the line", what));
+  endfunction
+
+  // A clean line that a test breaks, resident in way `way`
+  task automatic clean_resident(line_addr_t line, output int way);
+    int id;
+    run(0, OP_READ_SHARED, line, id);
+    way = model.find_way(line);
+    expect_true(way >= 0 && !model.tag_entry(line).dirty, $sformatf(
+                "line %h not resident and clean after its fill", line));
+    model.refetch_lines[line] = 1'b1;
+  endtask
+
+  // Reads of clean lines with a failed word are answered OKAY from a refetch into the same
+  // way, and the tag entry is left as a hit would leave it
+  task automatic test_refetch_read();
+    op_e ops[3];
+    line_addr_t line;
+    int way;
+    int read;
+    int unsigned reads_before;
+    tag_entry_t entry;
+    string what;
+    ops = '{OP_READ_SHARED, OP_READ_UNIQUE, OP_READ_NOSNOOP};
+    foreach (ops[index]) begin
+      line = line_at(12'h1C1 + index, 47 + index);
+      what = $sformatf("%s of line %h", ops[index].name(), line);
+      clean_resident(line, way);
+      if (way < 0) continue;
+      break_word(line, way, 2 * index + 1);
+      reads_before = count_of(model.ar_count, line);
+      read = model.issue(other(0), ops[index], line);
+      wait_done(read);
+      expect_true(!model.requests[read].error, $sformatf("%s answered SLVERR", what));
+      expect_true(model.requests[read].nacks >= 1, $sformatf(
+                  "%s was not held back for the refetch", what));
+      expect_true(count_of(model.ar_count, line) == reads_before + 1, $sformatf(
+                  "%s made %0d memory reads of the line, one refetch expected", what,
+                  count_of(model.ar_count, line) - reads_before));
+      expect_true(model.find_way(line) == way, $sformatf("%s moved the line", what));
+      entry = model.tag_entry(line);
+      expect_true(entry.holders[other(0)] || ops[index] == OP_READ_NOSNOOP, $sformatf(
+                  "%s: the reader is not a holder", what));
+      expect_true(entry.holders[0] == (ops[index] != OP_READ_UNIQUE), $sformatf(
+                  "%s: holder bit of core 0 is %0d", what, entry.holders[0]));
+      expect_row_repaired(line, way, what);
+    end
+  endtask
+
+  // Readers that meet the refetch merge onto it or wait, and memory is read once
+  task automatic test_refetch_merge();
+    line_addr_t line;
+    int way;
+    int reads[$];
+    int unsigned reads_before;
+    u_mem.latency_min = 80;
+    u_mem.latency_max = 80;
+    line = line_at(12'h1C5, 51);
+    clean_resident(line, way);
+    if (way < 0) return;
+    model.drop_clean(0, line);
+    break_word(line, way, 6);
+    reads_before = count_of(model.ar_count, line);
+    reads.push_back(model.issue(1, OP_READ_SHARED, line));
+    wait_granted(reads[0]);
+    cycles(20);
+    expect_true(count_of(model.ar_count, line) == reads_before + 1, "refetch did not start");
+    reads.push_back(model.issue(0, OP_READ_NOSNOOP, line));
+    if (NUM_CORES > 2) reads.push_back(model.issue(2, OP_READ_UNIQUE, line));
+    foreach (reads[index]) begin
+      wait_done(reads[index]);
+      expect_true(!model.requests[reads[index]].error, $sformatf(
+                  "read %0d around the refetch answered SLVERR", index));
+    end
+    expect_true(count_of(model.ar_count, line) == reads_before + 1, $sformatf(
+                "%0d memory reads of the line for one refetch",
+                count_of(model.ar_count, line) - reads_before));
+    expect_row_repaired(line, model.find_way(line), "refetch with merged readers");
+  endtask
+
+  // An owner that passes dirty data replaces the failed copy, so nothing is refetched
+  task automatic test_refetch_owner_data();
+    line_addr_t line;
+    int way;
+    int id;
+    int unsigned reads_before;
+    line = line_at(12'h1C6, 52);
+    run(0, OP_READ_UNIQUE, line, id);
+    run_store(0, line);
+    way = model.find_way(line);
+    expect_true(way >= 0 && !model.tag_entry(line).dirty, "owned line not clean in the L2");
+    if (way < 0) return;
+    break_word(line, way, 0);
+    reads_before = count_of(model.ar_count, line);
+    run(other(0), OP_READ_SHARED, line, id);
+    expect_true(!model.requests[id].error, "read served by the owner answered SLVERR");
+    expect_true(count_of(model.ar_count, line) == reads_before,
+                "line refetched although the owner had it");
+    expect_row_repaired(line, way, "owner data over a failed copy");
+  endtask
+
+  // Partial writes into the failed word of a clean line wait for the refetch, then merge
+  task automatic test_refetch_partial_write();
+    line_addr_t line;
+    line_strb_t strb;
+    l1_line_t l1;
+    int way;
+    int id;
+    int unsigned reads_before;
+
+    // WriteNoSnoop from a core that does not hold the line
+    line = line_at(12'h1C7, 53);
+    clean_resident(line, way);
+    if (way < 0) return;
+    model.drop_clean(0, line);
+    break_word(line, way, 3);
+    reads_before = count_of(model.ar_count, line);
+    strb = line_strb_t'(64'h0F) << (8 * 3 + 2);
+    id = model.issue(other(0), OP_WRITE_NOSNOOP, line, strb, model.rng.line());
+    wait_done(id);
+    expect_true(!model.requests[id].error, "WriteNoSnoop into the failed word answered SLVERR");
+    expect_true(count_of(model.ar_count, line) == reads_before + 1, "WriteNoSnoop did not refetch");
+    expect_row_repaired(line, model.find_way(line), "WriteNoSnoop after a refetch");
+    run(other(0, 2), OP_READ_SHARED, line, id);
+
+    // Partial WriteBack from the owner, whose line is clean in the L2
+    line = line_at(12'h1C8, 54);
+    run(0, OP_READ_UNIQUE, line, id);
+    way = model.find_way(line);
+    if (way < 0) return;
+    model.refetch_lines[line] = 1'b1;
+    strb = line_strb_t'(64'h3C) << (8 * 5);
+    model.store(0, line, model.rng.line(), strb);
+    break_word(line, way, 5);
+    reads_before = count_of(model.ar_count, line);
+    l1 = model.l1_line(0, line);
+    id = model.issue(0, OP_WRITE_BACK, line, strb, l1.data);
+    wait_done(id);
+    expect_true(!model.requests[id].error,
+                "partial WriteBack into the failed word answered SLVERR");
+    expect_true(count_of(model.ar_count, line) == reads_before + 1,
+                "partial WriteBack did not refetch");
+    expect_true(model.tag_entry(line).dirty, "WriteBack did not leave the line L2-dirty");
+    expect_row_repaired(line, model.find_way(line), "partial WriteBack after a refetch");
+  endtask
+
+  // A refetch whose memory read fails fails its readers and leaves the line in place, and
+  // the next read refetches again
+  task automatic test_refetch_mem_error();
+    line_addr_t line;
+    int way;
+    int id;
+    int unsigned reads_before;
+    line = line_at(12'h1C9, 55);
+    clean_resident(line, way);
+    if (way < 0) return;
+    break_word(line, way, 4);
+    u_mem.forced_errors[line] = 1;
+    reads_before = count_of(model.ar_count, line);
+    id = model.issue(other(0), OP_READ_SHARED, line);
+    model.may_fail[id] = 1'b1;
+    wait_done(id);
+    expect_true(model.requests[id].error, "read of a failed refetch answered OKAY");
+    expect_true(count_of(model.ar_count, line) == reads_before + 1, "read did not refetch");
+    expect_true(model.find_way(line) == way, "failed refetch moved or dropped the line");
+    run(other(0, 2), OP_READ_SHARED, line, id);
+    expect_true(!model.requests[id].error, "read after the failed refetch answered SLVERR");
+    expect_true(count_of(model.ar_count, line) == reads_before + 2, "second read did not refetch");
+    expect_row_repaired(line, way, "second refetch");
+  endtask
+
+  // The scrubber finds a failed clean line and refetches it with no request involved
+  task automatic test_refetch_scrub();
+    line_addr_t line;
+    int way;
+    int unsigned reads_before;
+    int unsigned waited;
+    tag_entry_t entry;
+    line = line_at(12'h1CA, 1);
+    clean_resident(line, way);
+    if (way < 0) return;
+    entry = model.tag_entry(line);
+    break_word(line, way, 7);
+    reads_before = count_of(model.ar_count, line);
+    u_env.scrub_interval = 24'd16;
+    u_env.scrub_enable = 1'b1;
+    waited = 0;
+    while (count_of(model.ar_count, line) == reads_before && waited < 40000) begin
+      @(posedge clk);
+      waited++;
+    end
+    expect_true(count_of(model.ar_count, line) == reads_before + 1,
+                "scrubber did not refetch the line");
+    cycles(200);
+    u_env.scrub_enable = 1'b0;
+    expect_true(model.tag_entry(line) == entry, "refetch changed the tag entry");
+    expect_row_repaired(line, way, "scrub refetch");
+  endtask
+
+  // Refetches that took over a line reserved for a waiter
+  longint unsigned refetch_takeovers;
+
+  always @(posedge clk) begin
+    if (!rst_n) refetch_takeovers <= 0;
+    else if (u_bank.mshr_cmd.cmd == fl2_bank_pkg::MCMD_ALLOC && u_bank.mshr_cmd.alloc.refetch
+             && u_bank.mshr_cmd.alloc.takeover)
+      refetch_takeovers <= refetch_takeovers + 1;
+  end
+
+  // Reads wait behind a clean of a dirty line whose row fails after its copy for memory
+  // was taken. Each woken read finds the failure and hands the line to the next waiter,
+  // so the refetch has to take the reserved line over.
+  task automatic test_refetch_reserved();
+    line_addr_t line;
+    int way;
+    int id;
+    int clean;
+    int reads[$];
+    longint unsigned takeovers_before;
+    u_mem.latency_min = 100;
+    u_mem.latency_max = 100;
+    line = line_at(12'h1CB, 57);
+    run(0, OP_READ_UNIQUE, line, id);
+    run_store(0, line);
+    run_write_back(0, line, OP_WRITE_BACK, id);
+    way = model.find_way(line);
+    expect_true(way >= 0 && model.tag_entry(line).dirty, "line not L2-dirty after its WriteBack");
+    if (way < 0) return;
+    model.refetch_lines[line] = 1'b1;
+    takeovers_before = refetch_takeovers;
+
+    clean = model.issue(0, OP_CLEAN_SHARED, line);
+    wait_granted(clean);
+    cycles(30);
+    for (int unsigned core = 1; core < NUM_CORES; core++) begin
+      reads.push_back(model.issue(core, OP_READ_SHARED, line));
+    end
+    cycles(10);
+    break_word(line, way, 1);
+    wait_done(clean);
+    expect_true(!model.requests[clean].error, "CleanShared answered SLVERR");
+    foreach (reads[index]) begin
+      wait_done(reads[index]);
+      expect_true(!model.requests[reads[index]].error, $sformatf(
+                  "waiting read %0d answered SLVERR", index));
+    end
+    if (NUM_CORES > 2) begin
+      expect_true(refetch_takeovers > takeovers_before, "no refetch took over a reserved line");
+    end
+    expect_row_repaired(line, model.find_way(line), "refetch behind waiting reads");
+  endtask
+
   // Store and WriteClean by core 0
   task automatic owner_write_clean(line_addr_t line, line_strb_t strb, output int id);
     l1_line_t entry;
@@ -1473,6 +1738,13 @@ module fl2_tb_bank;
       "way_wait": test_way_wait();
       "evict_victim_holder": test_evict_victim_holder();
       "data_double_error": test_data_double_error();
+      "refetch_read": test_refetch_read();
+      "refetch_merge": test_refetch_merge();
+      "refetch_owner_data": test_refetch_owner_data();
+      "refetch_partial_write": test_refetch_partial_write();
+      "refetch_mem_error": test_refetch_mem_error();
+      "refetch_scrub": test_refetch_scrub();
+      "refetch_reserved": test_refetch_reserved();
       "merge_before_snoop_data": test_merge_before_snoop_data();
       "throughput": test_throughput();
       "random": test_random();

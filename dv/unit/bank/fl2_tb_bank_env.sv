@@ -69,9 +69,12 @@ module fl2_tb_bank_env
   assign cfg.walk_cmd = walk_cmd;
   assign cfg.walk_rate = walk_rate;
 
-  // Scrubbing and lost-line clears stay idle in these tests
-  assign cfg.scrub_enable = 1'b0;
-  assign cfg.scrub_interval = 24'h00_1000;
+  // Scrubbing, set by the tests that use it, and lost-line clears stay idle
+  logic scrub_enable = 1'b0;
+  logic [23:0] scrub_interval = 24'h00_1000;
+
+  assign cfg.scrub_enable = scrub_enable;
+  assign cfg.scrub_interval = scrub_interval;
   assign cfg.lost_clear = 1'b0;
   assign cfg.lost_clear_entry = '0;
   assign cfg.lost_clear_all = 1'b0;

@@ -116,6 +116,9 @@ package fl2_tb_bank_model_pkg;
     int unsigned writes_open[line_addr_t];
     longint failed_fill[line_addr_t];
     bit may_fail[int];
+    // Lines whose data a test broke while clean, where a write that must merge into the
+    // failed word waits for the refetch
+    bit refetch_lines[line_addr_t];
     longint line_released[line_addr_t];
     mshr_idx_t failed_mshr[line_addr_t];
     bit failed_mergeable[line_addr_t];
@@ -607,7 +610,8 @@ package fl2_tb_bank_model_pkg;
       if (!alloc_cores.exists(request.line) || !allocating(request.op)) return;
       way = find_way(request.line);
       if (request.error) begin
-        if (way >= 0) begin
+        // A failed refetch leaves its line where it was
+        if (way >= 0 && !refetch_lines.exists(request.line)) begin
           tb_error(
               $sformatf(
               "%s failed its fill but line %h sits in way %0d", request_text(id), request.line, way
@@ -685,7 +689,8 @@ package fl2_tb_bank_model_pkg;
       end
 
       if (response.kind == RSP_NACK) begin
-        if (request.op inside {OP_WRITE_BACK, OP_WRITE_CLEAN, OP_EVICT}) begin
+        if (request.op inside {OP_WRITE_BACK, OP_WRITE_CLEAN, OP_EVICT} && !(refetch_lines.exists(
+                request.line) && splits_word(request.strb))) begin
           tb_error($sformatf("%s was NACKed", request_text(id)));
         end
         requests[id].phase = REQ_NACKED;
@@ -1665,6 +1670,7 @@ package fl2_tb_bank_model_pkg;
       write_line.delete();
       writes_open.delete();
       may_fail.delete();
+      refetch_lines.delete();
       line_released.delete();
       failed_mshr.delete();
       failed_mergeable.delete();
