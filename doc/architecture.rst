@@ -275,8 +275,11 @@ way from the corrected row and so puts the corrector on its P1 path.
 When the check finds a single-bit error in a non-retired way, the operation's
 data access is cancelled, the corrected row is written back at P2, and the
 operation is run again from the corrected row, which the bank holds in a
-register while the set stays blocked. A port request is NACKed and woken in
-the same cycle, so it comes straight back through the arbiter. Rereading the
+register while the set stays blocked. A port request is NACKed and woken on
+MSHR 0 a cycle or two later, so it comes straight back through the arbiter.
+The MSHRs send that wake-up in a cycle with no other wake-up, because the
+response path carries one per cycle and a lost wake-up would leave a request
+asleep. Rereading the
 RAM would be simpler, but a stuck bit would then make every access to the set
 replay forever, the retirement walk included. There is one such register per
 bank, and an error in another set can take it only after the held row has
@@ -414,7 +417,11 @@ transaction holding it may be waiting for exactly that write. They merge into
 the MSHR, which takes the write's data as the writer's dirty copy. A merged
 WriteBack or Evict removes the writer from the holders. A merged WriteClean
 leaves it in place (and owner, if it was), because the writer keeps a clean
-copy, unless the MSHR's own snoop has already invalidated it.
+copy, unless the MSHR's own snoop has already invalidated it. The one
+exception is a refetch of a failed clean line (see `Refetch of a clean line`_),
+which waits for nobody. A WriteBack or WriteClean with strobes inside a word
+would have to merge with the failed word there, so it is NACKed and woken
+again without waiting in line.
 
 Fill beats and CD data land in the line buffer, one 128-bit beat per cycle.
 A 512-bit staging register per bank gathers the line, and one completion pass
@@ -516,8 +523,8 @@ P1 answers reads of a listed line SLVERR.
 The scrubber (``fl2_scrubber``) offers one set/way work operation every
 ``SCRUB_INTERVAL`` cycles. At P1 it reads the data row of its way, and the
 tag row is checked as for any operation, so a single-bit tag error gets the
-usual corrected-row write and the work operation is simply dropped. The
-scrubber holds no MSHR.
+usual corrected-row write and the work operation is simply dropped. A scrub
+read skips a way that an MSHR holds, since its data is about to change.
 
 Corrected data is written back by ``fl2_bank_correct``. Any data read whose
 line has single-bit errors only leaves its corrected copy there, and the
@@ -533,9 +540,56 @@ flight or waiting, and a match discards the copy. A copy can therefore only
 be written over data that has not changed since it was read. One copy is held
 per bank, and a line found while it is taken is corrected on a later read.
 
-Still planned is the refetch of a clean line with a double-bit data error. A
-read of such a line is answered SLVERR (and logged as class 1 without an
-interrupt), and so is a partial write whose merge read finds one.
+Refetch of a clean line
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A clean line whose data row has a double-bit error still has a good copy in
+memory, so we read it again. Whichever read finds the failure (a demand
+read, a partial write's merge read or a scrub read) queues the line and its
+way in the scrubber, which offers a by-line refetch operation ahead of its
+scrub reads and behind corrections. ``fl2_bank_errors`` tells the deliver
+stage and the scrubber that the row belongs to a clean line, from the tag
+entry it already carries to P3 for the error report. A copy headed for a
+write-back entry does not count, because that line is leaving the L2.
+
+The refetch operation is internal work and takes an MSHR from the internal
+pool. In P1 it checks that the line still hits in the same way and is clean,
+then allocates an MSHR that looks like a ReadNoSnoop miss into that way, with
+no victim and no snoop. That gets us the memory read, the hold behind a
+pending write-back of the line, merging of ReadShared and ReadNoSnoop, and
+the waiters and wake-ups for free. A line that is busy makes the operation
+come back later, and a reserved line is taken over so the waiter keeps its
+reservation. A line that left the way or became dirty is dropped, because a
+write changed the row in between. The completion pass writes the staged fill
+into the way with fresh check bits and leaves the tag entry, the directory
+and the PLRU alone. Words that a merged WriteBack or WriteClean wrote while
+the refetch was open are left out of that write.
+
+The request that found the failure is not answered. The deliver stage turns
+its data response into a NACK on MSHR 0, and the MSHRs wake it in the next
+free wake-up cycle. When it comes back it normally finds the refetch holding
+the line and waits or merges, and then hits the refetched row. If it returns
+before the refetch has started it reads the row again, is NACKed again, and
+the error report of that read is dropped so the log counts the failure
+once. A partial write is NACKed the same way at its merge pass, and a
+WriteBack or WriteClean with strobes inside a word that meets an open
+refetch is NACKed at P1 rather than merged. It is never left waiting in
+line, since a snooping transaction after the refetch might be waiting for
+that very write, and the repeat needs no MSHR of its own.
+
+A failed memory read writes nothing, and the MSHR marks every port it wakes
+with a reservation as failed, so a waiting read or partial write gets SLVERR
+instead of finding the failure again. Without this a memory that keeps
+failing would make those requests repeat forever. Other waiters proceed, and
+a read among them starts a new refetch.
+
+For example, core 2 sends ReadUnique X, X is clean with core 1 as a holder,
+and word 5 fails. The snoop MSHR invalidates core 1, its completion reads
+the row, and P3 finds the failure and NACKs core 2. The scrubber offers the
+refetch, which allocates an MSHR for X with way 7 and sends an AR for X.
+Core 2 comes back, finds X busy and waits as a line waiter. The fill lands,
+the completion writes way 7, and core 2 is woken, hits with itself as owner
+and is answered from the repaired row.
 
 Protocol models
 ---------------

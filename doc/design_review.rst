@@ -17,7 +17,9 @@ the last column says which. Rows E1 to E5 were found while the error
 handling, the scrubber and the lost-line list were designed. They were worked
 on paper against the RTL, and E1 changes the plan. Rows F1 and F2 were found
 when the pipelining of the P1 decision, the error handling and the way walker
-were put together.
+were put together. Rows G1 to G4 were found while the refetch of failed
+clean lines was designed, worked on paper against the RTL, and G2 narrows the
+plan's rule that a WriteBack is never NACKed by a busy line.
 
 Rows V1 to V6 come from a read of the verification of the landed block. They
 are weaknesses of the testbench, not faults of the design, and each names the
@@ -484,3 +486,42 @@ already handled, not built yet or still open.
      - Netlist differs from the RTL
      - Each half takes its own modport, which names only its own fields.
      - ``make synth`` log without conflicting drivers
+   * - G1
+     - Cores 1 and 2 wait for clean line X, whose word 3 has a double-bit
+       error, and the finished transaction reserves X for core 1. Core 1's
+       read finds the failure, is NACKed and hands the reservation to core 2,
+       whose read does the same. The refetch needs X free and never gets it.
+     - Livelock
+     - A refetch takes over a reserved line and keeps the reservation for its
+       waiter, so the waiters queue behind it.
+     - Fixed, found by reasoning, no directed test
+   * - G2
+     - Core 0 owns X, clean in the L2 with a failed word, and writes back a
+       few bytes of that word while a refetch of X is open. The merge read
+       finds the failed word and answers SLVERR, so the owner's data is lost.
+       Letting the write wait in line instead can deadlock, because the next
+       transaction on X may snoop core 0 and wait for exactly this write.
+     - Data loss or deadlock
+     - A WriteBack or WriteClean with strobes inside a word is NACKed while a
+       refetch of its line is open and woken on MSHR 0, with no line wait, and
+       merges after the refetch.
+     - Fixed, bank unit ``refetch_partial_write``
+   * - G3
+     - Memory answers every read of X with SLVERR. A read that waited for the
+       refetch of X finds the failed word again and starts another refetch,
+       forever.
+     - Livelock
+     - A failed refetch marks the reads it wakes with a reservation as failed,
+       and they are answered SLVERR.
+     - Fixed, bank unit ``refetch_mem_error``
+   * - G4
+     - The deliver stage NACKs a read of a failed clean line and wakes it in
+       the same cycle in which a retirement in P2 wakes another port. The
+       response path carries one wake-up per cycle, so one is lost and its
+       request sleeps forever.
+     - Hang
+     - Every repeat (tag error, failed clean line, partial write waiting for a
+       refetch) is queued in the MSHRs and woken on MSHR 0 in a cycle with no
+       other wake-up.
+     - Fixed, ``fl2_bank_sva`` bound on the repeat wake-up, bank unit
+       ``refetch_read``

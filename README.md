@@ -57,7 +57,9 @@ The build is selected by the file list: `rtl/fl2_large.f`, `rtl/fl2_small.f` or
   fatal. A miss that finds every allowed way held or reserved waits for a way and is
   never answered SLVERR for it. Corrected data lines are
   written back by a correction pass, and a per-bank scrubber reads every set and way at a
-  programmable interval.
+  programmable interval. A clean line whose data has a double-bit error, found by a read,
+  a partial write or the scrubber, is refetched from memory into the same way, and the
+  request completes normally.
 - A dirty line whose data cannot reach memory (double-bit error on eviction, walk or clean,
   or a write error) goes on its bank's four-entry lost-line list, and reads of it fail.
 - Error log with the first error in full, corrected and uncorrectable counters, and four
@@ -172,8 +174,6 @@ but do not fail it. The other known issues are:
 
 | issue | reason |
 |---|---|
-| refetch of a clean line after a data double-bit error | not built yet, such a read or partial write is answered SLVERR (`test_ecc_double_clean_data`, `test_partial_write_ecc`) |
-| double-bit error found by the scrubber in a clean line | only logged, so the line stays and the next demand read is answered SLVERR until the refetch is built (found by reasoning, no test) |
 | corrected copies | each bank keeps one corrected copy for its correction pass, so a line with a single-bit error found while the copy is taken is corrected on a later read |
 | timing | `make synth` reports -2.635 ns worst setup slack at 80 MHz on the slow corner, 1,593 failing endpoints, for the RTL as it now stands. Two rounds of pipelining had brought the block from -4.645 ns to -0.062 ns before the way walker, the error handling and the way-wait wake-ups landed, and those put the request select and the tag RAM paths back over the period. `syn/README.rst` lists the figures, the paths and the changes. |
 | wake-up of a miss waiting for a way | such a miss is woken by any release in its set, except while its port has another request waiting on the same MSHR for that MSHR's line (a line waiter, a merged reader or a WriteNoSnoop being prepared); it then waits for that MSHR to end, which can be a whole memory read longer (found by the bank unit random tests) |
