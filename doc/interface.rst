@@ -1330,8 +1330,8 @@ The following rules decide the cases around a refetch.
 If the memory read of the refetch fails, the refetch writes nothing and the
 line stays in place with its failed word. The read error is logged with
 class 4 and interrupt bit 1. ReadShared and ReadNoSnoop requests merged onto
-the refetch are answered SLVERR, and so is the first request woken after it
-if that is a read or a partial write. Other waiting requests proceed in turn.
+the refetch are answered SLVERR, and so is a read or partial write to which
+the ended refetch hands the line. Other waiting requests proceed in turn.
 The next read of the line finds the failure again, is logged again with
 class 1 and starts a new refetch.
 
