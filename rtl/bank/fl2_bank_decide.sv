@@ -315,8 +315,9 @@ module fl2_bank_decide
             n_mcmd.cmd  = MCMD_WAIT_LINE;
             n_mcmd.idx  = p1_cam.line_idx;
           end else if (own_reservation && p1_cam.error_ports[p1_op.port]
-              && (is_read_op || p1_op.partial)) begin
-            // The fill or refetch this request waited on failed
+              && (!hit || is_read_op || p1_op.partial)) begin
+            // The fill this request waited on failed, or the refetch of a line that this
+            // request has to read
             n_rsp_valid = 1'b1;
             n_rsp_error = 1'b1;
             n_mcmd.cmd  = MCMD_RELEASE;
