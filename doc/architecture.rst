@@ -82,8 +82,8 @@ Units
    * - Error handling
      - bank_errors, err_queue, bank_correct, scrubber, lost_list
      - one each per bank
-     - Error reports and their queue, corrected-data write-back, scrubber,
-       lost-line list
+     - Error reports and their queue, corrected-data write-back, scrubber
+       with the refetch queue, lost-line list
    * - RAM wrappers
      - sram_1p, sram_2p
      - per array
