@@ -565,7 +565,7 @@ into the way with fresh check bits and leaves the tag entry, the directory
 and the PLRU alone. Words that a merged WriteBack or WriteClean wrote while
 the refetch was open are left out of that write.
 
-The request that found the failure is not answered. The deliver stage turns
+The request that found the failure is not answered yet. The deliver stage turns
 its data response into a NACK on MSHR 0, and the MSHRs wake it in the next
 free wake-up cycle. When it comes back it normally finds the refetch holding
 the line and waits or merges, and then hits the refetched row. If it returns
