@@ -572,7 +572,8 @@ module fl2_bank_decide
             n_entry_we = 1'b1;
             n_entry = hit_entry;
           end else if (refetch_op) begin
-            if (line_busy || p1_cam.victim_hit) begin
+            // An entry kept for the walker is left to the walker's visit
+            if (line_busy || p1_cam.victim_hit || p1_cam.line_walk) begin
               n_walk_revisit = 1'b1;
             end else if (hit && hit_way == p1_op.way && !entry.dirty) begin
               // A reserved line is taken over, and its waiters stay reserved behind us

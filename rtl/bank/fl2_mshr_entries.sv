@@ -364,7 +364,7 @@ module fl2_mshr_entries
   logic walk_keep;
 
   assign keeps_way = (cmd.cmd == MCMD_RETIRE || (cmd.cmd == MCMD_MERGE_DONE
-      && stage_merge.standalone)) ? !cmd.error && !drain[ci]
+      && stage_merge.standalone)) ? !(cmd.error && !refetch[ci]) && !drain[ci]
       && !(op[ci] inside {OP_CLEAN_INVALID, OP_MAKE_INVALID}) : way_valid[ci];
   assign claimed = walk_claim.valid && !walk_kept[ci] && (walk_claim.by_line
       ? line[ci] == walk_claim.line
