@@ -557,9 +557,9 @@ pool. In P1 it checks that the line still hits in the same way and is clean,
 then allocates an MSHR that looks like a ReadNoSnoop miss into that way, with
 no victim and no snoop. That gets us the memory read, the hold behind a
 pending write-back of the line, merging of ReadShared and ReadNoSnoop, and
-the waiters and wake-ups for free. A line that is busy makes the operation
-come back later, and a reserved line is taken over so the waiter keeps its
-reservation. A line that left the way or became dirty is dropped, because a
+the waiters and wake-ups for free. A line that is busy, or kept for a visit
+of the way walker, makes the operation come back later, and a line reserved
+for a waiting request is taken over so the waiter keeps its reservation. A line that left the way or became dirty is dropped, because a
 write changed the row in between. The completion pass writes the staged fill
 into the way with fresh check bits and leaves the tag entry, the directory
 and the PLRU alone. Words that a merged WriteBack or WriteClean wrote while
