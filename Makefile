@@ -27,7 +27,7 @@ help:
 	@echo "make perf-latency    unloaded read-hit latency (limit 6 cycles)"
 	@echo "make perf-bandwidth  four-core hit bandwidth, large build (limit 85%)"
 	@echo "make perf-stream     streaming-miss throughput, large build"
-	@echo "make perf-commit     extra read latency when commits land on miss traffic (limit 16 cycles)"
+	@echo "make perf-commit     extra read latency from commits, on miss traffic and on traffic they cannot change (limit 16 cycles)"
 	@echo "make perf-retire     way retirement time and bandwidth loss under traffic, large build"
 	@echo "make mutants         planted one-line faults against their tests"
 	@echo "make coverage        line, branch and cover point coverage of the RTL over every top-level test"
@@ -87,6 +87,7 @@ perf-bandwidth:
 perf-stream:
 	$(MAKE) --no-print-directory -C dv test ONLY=test_stream_miss
 
+# Both test_commit_stall and test_commit_stall_same_traffic
 perf-commit:
 	$(MAKE) --no-print-directory -C dv test ONLY=test_commit_stall
 

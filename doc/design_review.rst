@@ -168,8 +168,10 @@ already handled, not built yet or still open.
        were reserved, a bank reports done once none is left, and from then
        on no allocation lands outside the new masks.
      - Bank unit ``commit_victim`` (stall at most 2 cycles), top-level
-       ``test_commit_forbidden_victim``. The top-level stall measurement
-       ``test_commit_stall`` (``make perf-commit``) is a known issue.
+       ``test_commit_forbidden_victim`` and ``test_commit_stall_same_traffic``
+       (``make perf-commit``, 1 cycle on the large build). The older
+       ``test_commit_stall`` is a known issue, because its saturated memory
+       turns a one-cycle shift into a different response order.
    * - A12
      - Granting UniqueClean on ReadShared made the last reader owner, so
        about three quarters of random shared reads needed a snoop, more

@@ -78,6 +78,18 @@
 
   line_addr_t read_id_line[logic [MEM_ID_W-1:0]];
 
+  // Port timeline of every coherent read, for comparing two runs of one workload
+  typedef struct {
+    longint unsigned ace_ar;
+    longint unsigned mem_ar;
+    longint unsigned mem_r;
+    longint unsigned ace_r;
+  } read_timeline_t;
+
+  read_timeline_t read_timeline[line_addr_t];
+  line_addr_t ace_read_order[NUM_CORES][1 << ACE_ID_W][$];
+  bit ace_r_in_burst[NUM_CORES];
+
   always @(posedge clk) begin
     if (rst_n && reconfig_watch) begin
       for (int c = 0; c < NUM_CORES; c++) begin
@@ -86,10 +98,27 @@
         end
         if (ace_rvalid[c] && ace_rready[c]) ace_beats++;
         if (ace_wvalid[c] && ace_wready[c]) ace_beats++;
+        if (ace_arvalid[c] && ace_arready[c]) begin
+          ace_read_order[c][ace_arid[c]].push_back(addr_line(ace_araddr[c]));
+          read_timeline[addr_line(ace_araddr[c])] = '{tb_cycle, 0, 0, 0};
+        end
+        if (ace_rvalid[c] && ace_rready[c]) begin
+          if (!ace_r_in_burst[c] && ace_read_order[c][ace_rid[c]].size() > 0) begin
+            read_timeline[ace_read_order[c][ace_rid[c]].pop_front()].ace_r = tb_cycle;
+          end
+          ace_r_in_burst[c] = !ace_rlast[c];
+        end
       end
       if (mem_arvalid && mem_arready) begin
         mem_ar_log.push_back('{tb_cycle, addr_line(mem_araddr), mem_arid});
         read_id_line[mem_arid] = addr_line(mem_araddr);
+        if (read_timeline.exists(addr_line(mem_araddr))) begin
+          read_timeline[addr_line(mem_araddr)].mem_ar = tb_cycle;
+        end
+      end
+      if (mem_rvalid && mem_rready && mem_rlast && read_id_line.exists(mem_rid) &&
+          read_timeline.exists(read_id_line[mem_rid])) begin
+        read_timeline[read_id_line[mem_rid]].mem_r = tb_cycle;
       end
       if (mem_awvalid && mem_awready) begin
         mem_aw_log.push_back('{tb_cycle, addr_line(mem_awaddr), mem_awid});
@@ -111,6 +140,11 @@
     mem_aw_log.delete();
     mem_r_log.delete();
     allocation_log.delete();
+    read_timeline.delete();
+    for (int c = 0; c < NUM_CORES; c++) begin
+      foreach (ace_read_order[c][id]) ace_read_order[c][id].delete();
+      ace_r_in_burst[c] = 1'b0;
+    end
     ace_beats = 0;
     mem_w_beats = 0;
   endfunction
@@ -580,6 +614,7 @@
   `include "test_commit_alloc.svh"
   `include "test_commit_isolation.svh"
   `include "test_commit_stall.svh"
+  `include "test_commit_stall_same_traffic.svh"
   `include "test_commit_forbidden_victim.svh"
   `include "test_fill_error_ways.svh"
   `include "test_retire_traffic.svh"
@@ -594,6 +629,7 @@
   `FL2_TEST(test_commit_alloc)
   `FL2_TEST(test_commit_isolation)
   `FL2_TEST(test_commit_stall)
+  `FL2_TEST(test_commit_stall_same_traffic)
   `FL2_TEST(test_commit_forbidden_victim)
   `FL2_TEST(test_fill_error_ways)
   `FL2_TEST(test_retire_traffic)

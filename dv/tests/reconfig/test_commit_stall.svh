@@ -13,6 +13,10 @@
   longint unsigned commit_begin[$];
   longint unsigned commit_end[$];
   int unsigned stall_cores_done = 0;
+  read_timeline_t stall_timeline[3][line_addr_t];
+  int unsigned stall_mem_reads[3];
+  int unsigned stall_mem_writes[3];
+  longint unsigned stall_phase_base[3];
 
   // Reads go out at fixed cycles whatever the block does, so a late read never moves the
   // ones after it, and each completion can be compared between runs
@@ -64,7 +68,9 @@
       l1[c].snoop_data_pct = 0;
     end
     @(posedge clk);
+    reconfig_logs_clear();
     stall_base = tb_cycle;
+    stall_phase_base[phase] = stall_base;
     stall_cores_done = 0;
     for (int c = 1; c < NUM_CORES; c++) begin
       fork
@@ -90,7 +96,99 @@
       end
     end
     wait_quiet();
+    stall_timeline[phase] = read_timeline;
+    stall_mem_reads[phase] = mem_ar_log.size();
+    stall_mem_writes[phase] = mem_aw_log.size();
   endtask
+
+  // Port cycles of one read relative to the start of its run, 0 where the event is missing
+  function automatic string stall_events(int phase, addr_t addr);
+    read_timeline_t times;
+    longint unsigned base;
+    base = stall_phase_base[phase];
+    if (!stall_timeline[phase].exists(addr_line(addr))) return "no AR seen";
+    times = stall_timeline[phase][addr_line(addr)];
+    return $sformatf("AR %0d, memory AR %0d, memory R last %0d, first R %0d",
+                     times.ace_ar ? times.ace_ar - base : 0,
+                     times.mem_ar ? times.mem_ar - base : 0,
+                     times.mem_r ? times.mem_r - base : 0,
+                     times.ace_r ? times.ace_r - base : 0);
+  endfunction
+
+  function automatic longint unsigned stall_relative(int phase, longint unsigned cycle);
+    return cycle ? cycle - stall_phase_base[phase] : 0;
+  endfunction
+
+  // Earliest port event of the workload that differs between the runs, as the origin of
+  // every later difference
+  function automatic void stall_first_difference();
+    read_timeline_t alone;
+    read_timeline_t busy;
+    longint unsigned events[2][4];
+    longint unsigned first;
+    int first_core;
+    int first_index;
+    first = '1;
+    first_core = -1;
+    first_index = -1;
+    for (int c = 1; c < NUM_CORES; c++) begin
+      for (int i = 0; i < STALL_REQUESTS; i++) begin
+        if (!stall_timeline[0].exists(addr_line(stall_lines[c][i])) ||
+            !stall_timeline[2].exists(addr_line(stall_lines[c][i]))) continue;
+        alone = stall_timeline[0][addr_line(stall_lines[c][i])];
+        busy = stall_timeline[2][addr_line(stall_lines[c][i])];
+        events[0] = '{stall_relative(0, alone.ace_ar), stall_relative(0, alone.mem_ar),
+                      stall_relative(0, alone.mem_r), stall_relative(0, alone.ace_r)};
+        events[1] = '{stall_relative(2, busy.ace_ar), stall_relative(2, busy.mem_ar),
+                      stall_relative(2, busy.mem_r), stall_relative(2, busy.ace_r)};
+        for (int e = 0; e < 4; e++) begin
+          if (events[0][e] == events[1][e]) continue;
+          if (events[0][e] < first || events[1][e] < first) begin
+            first = events[0][e] < events[1][e] ? events[0][e] : events[1][e];
+            first_core = c;
+            first_index = i;
+          end
+          break;
+        end
+      end
+    end
+    if (first_core < 0) begin
+      $display("no port event of the workload differs between the runs");
+      return;
+    end
+    $display("first difference at cycle %0d, core %0d read %0d of %08h", first, first_core,
+             first_index, stall_lines[first_core][first_index]);
+    $display("  alone: %s", stall_events(0, stall_lines[first_core][first_index]));
+    $display("  with commits: %s", stall_events(2, stall_lines[first_core][first_index]));
+  endfunction
+
+  // Load of the memory R channel and latency of the reads in the run without commits
+  function automatic void stall_load();
+    longint unsigned total;
+    longint unsigned longest;
+    longint unsigned latency;
+    longint unsigned queued;
+    int unsigned reads;
+    total = 0;
+    longest = 0;
+    queued = 0;
+    reads = 0;
+    for (int c = 1; c < NUM_CORES; c++) begin
+      for (int i = 0; i < STALL_REQUESTS; i++) begin
+        latency = stall_end[0][c][i] - stall_start[0][c][i];
+        total += latency;
+        if (latency > longest) longest = latency;
+        if (stall_timeline[0].exists(addr_line(stall_lines[c][i]))) begin
+          queued += stall_timeline[0][addr_line(stall_lines[c][i])].mem_r -
+                    stall_timeline[0][addr_line(stall_lines[c][i])].mem_ar;
+          reads++;
+        end
+      end
+    end
+    $display("run alone: memory R demand %0d beats per 100 cycles, read latency mean %0d and worst %0d cycles, memory AR to last R beat mean %0d cycles",
+             100 * 4 * (NUM_CORES - 1) / STALL_READ_PERIOD, total / ((NUM_CORES - 1) * STALL_REQUESTS),
+             longest, reads ? queued / reads : 0);
+  endfunction
 
   task automatic test_commit_stall();
     int delta;
@@ -133,6 +231,12 @@
     worst_index = 0;
     reported = 0;
     foreach (commit_begin[k]) $display("commit %0d: cycles %0d to %0d", k, commit_begin[k], commit_end[k]);
+    for (int phase = 0; phase < 3; phase += 2) begin
+      $display("run %0s: %0d memory reads, %0d memory writes", phase ? "with commits" : "alone",
+               stall_mem_reads[phase], stall_mem_writes[phase]);
+    end
+    stall_load();
+    stall_first_difference();
     for (int c = 1; c < NUM_CORES; c++) begin
       for (int i = 0; i < STALL_REQUESTS; i++) begin
         delta = int'(stall_end[2][c][i]) - int'(stall_end[0][c][i]);
@@ -140,6 +244,8 @@
           $display("core %0d read %0d of %08h: cycles %0d to %0d alone, %0d to %0d with commits",
                    c, i, stall_lines[c][i], stall_start[0][c][i], stall_end[0][c][i],
                    stall_start[2][c][i], stall_end[2][c][i]);
+          $display("  alone: %s", stall_events(0, stall_lines[c][i]));
+          $display("  with commits: %s", stall_events(2, stall_lines[c][i]));
           reported++;
         end
         if (delta > worst) begin
