@@ -39,9 +39,9 @@
   localparam int unsigned RETIRE_LOSS_PERCENT = 15;
   localparam int unsigned COMMIT_STALL_LIMIT = 16;
 
-  // A fill whose memory read goes out this many cycles after the RETIRE write may still
-  // have reserved its way before the write, because the AR leaves a few stages after P2
-  localparam int unsigned RESERVE_SLACK = 8;
+  // A request may still allocate in a retiring way if its AR or AW handshake came at
+  // least this many rising edges before the RETIRE write
+  localparam int unsigned RETIRE_ACCEPT_LEAD = 2;
 
   // Port logs
   typedef struct {
@@ -90,6 +90,9 @@
   line_addr_t ace_read_order[NUM_CORES][1 << ACE_ID_W][$];
   bit ace_r_in_burst[NUM_CORES];
 
+  // Rising edge of the last AR or AW handshake of each core for each line
+  longint unsigned ace_accept_cycle[NUM_CORES][line_addr_t];
+
   always @(posedge clk) begin
     if (rst_n && reconfig_watch) begin
       for (int c = 0; c < NUM_CORES; c++) begin
@@ -101,6 +104,10 @@
         if (ace_arvalid[c] && ace_arready[c]) begin
           ace_read_order[c][ace_arid[c]].push_back(addr_line(ace_araddr[c]));
           read_timeline[addr_line(ace_araddr[c])] = '{tb_cycle, 0, 0, 0};
+          ace_accept_cycle[c][addr_line(ace_araddr[c])] = tb_cycle;
+        end
+        if (ace_awvalid[c] && ace_awready[c]) begin
+          ace_accept_cycle[c][addr_line(ace_awaddr[c])] = tb_cycle;
         end
         if (ace_rvalid[c] && ace_rready[c]) begin
           if (!ace_r_in_burst[c] && ace_read_order[c][ace_rid[c]].size() > 0) begin
@@ -142,6 +149,7 @@
     allocation_log.delete();
     read_timeline.delete();
     for (int c = 0; c < NUM_CORES; c++) begin
+      ace_accept_cycle[c].delete();
       foreach (ace_read_order[c][id]) ace_read_order[c][id].delete();
       ace_r_in_burst[c] = 1'b0;
     end
@@ -235,12 +243,13 @@
     way_mask_t allowed;
     int requesters;
     fl2_tb_txn txn;
-    longint unsigned read_cycle;
+    longint unsigned accepted;
     line = addr_line(make_addr(bank, set, entry.tag));
     allocation_log.push_back('{tb_cycle, bank, set, way, line});
     if (in_reset) return;
     allowed = '0;
     requesters = 0;
+    accepted = '1;
     for (int c = 0; c < NUM_CORES; c++) begin
       if (!l1[c].busy.exists(line)) continue;
       txn = l1[c].busy[line];
@@ -248,6 +257,9 @@
                              TX_READ_NOSNOOP, TX_WRITE_NOSNOOP})) continue;
       allowed |= alloc_allowed[c];
       requesters++;
+      if (ace_accept_cycle[c].exists(line) && ace_accept_cycle[c][line] < accepted) begin
+        accepted = ace_accept_cycle[c][line];
+      end
     end
     if (requesters == 0) begin
       alloc_unattributed++;
@@ -261,11 +273,14 @@
       tb_error($sformatf("line %08h allocated in retired way %0d (bank %0d set %0d)",
                          line_base(line), way, bank, set));
     end
-    if (int'(way) == retiring_way) begin
-      read_cycle = last_mem_read(line, tb_cycle);
-      if (read_cycle == 0 || read_cycle > retire_write + RESERVE_SLACK) begin
-        tb_error($sformatf("line %08h allocated in retiring way %0d (bank %0d set %0d), memory read at cycle %0d, RETIRE written at %0d",
-                           line_base(line), way, bank, set, read_cycle, retire_write));
+    // Until the RETIRE write is seen, retire_write holds all ones
+    if (int'(way) == retiring_way && retire_write != '1) begin
+      if (requesters == 0) begin
+        tb_error($sformatf("line %08h allocated in retiring way %0d (bank %0d set %0d) with no request of the line outstanding",
+                           line_base(line), way, bank, set));
+      end else if (accepted == '1 || accepted + RETIRE_ACCEPT_LEAD > retire_write) begin
+        tb_error($sformatf("line %08h allocated in retiring way %0d (bank %0d set %0d), request accepted at cycle %0d, RETIRE written at %0d",
+                           line_base(line), way, bank, set, accepted, retire_write));
       end else begin
         scenario_hit("fill reserved before the retirement landed in the retiring way");
       end
@@ -359,6 +374,7 @@
     u_apb.write(REG_RETIRE_STATUS, 32'hE);
     u_apb.write(REG_IRQ_STATUS, 32'h3C0);
     retiring_way = int'(way);
+    retire_write = '1;
     u_apb.write(REG_RETIRE, 32'(way));
     retire_write = apb_write_cycle[REG_RETIRE];
   endtask

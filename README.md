@@ -224,7 +224,6 @@ but do not fail it. The other known issues are:
 | wake-up of a miss waiting for a way | such a miss is woken by any release in its set, except while its port has another request waiting on the same MSHR for that MSHR's line (a line waiter, a merged reader or a WriteNoSnoop being prepared); it then waits for that MSHR to end, which can be a whole memory read longer (found by the bank unit random tests) |
 | order of a CR against a later write of the same core | the bank must take a snoop response before any write its core issues after it, and the RTL gets this from pipeline latency (a CR reaches the bank the cycle after its handshake, a write needs AW, four W beats and P0 to P2); a bound assertion checks only that every CR is taken when offered, so a change that delays CRs into the bank would break the rule unseen (found by the directory model) |
 | `test_commit_stall` on the large build | its reads complete up to 888 cycles later with commits than without, but that is not a stall. Hits and misses are the same in both runs. The workload asks 1.2 memory R beats per cycle, more than the channel carries, so reads queue in the memory model, which answers the due reads in random order, and one ID per core makes every read wait for the older ones. The first difference is one memory AR issued a cycle later, after which the order of every later memory response changes. `test_commit_stall_same_traffic` measures the stall itself |
-| allocation check during a retirement | the testbench accepts a line in a retiring way only if its memory read went out within 8 cycles of the RETIRE write; the specification does not state such a window |
 | file size | `fl2_bank.sv` has about 640 lines that are not blank or comments, past the guide of about 600 lines of logic, most of them instance connections of the bank's units; it has not been split |
 | depth of the formal proofs | `bmc` proves the properties for the first 36 cycles after reset only, which holds the first read of the watched byte and a first handover between the cores but nothing longer; single writer and inclusion have no unbounded proof (PDR on single writer timed out at its 15-minute limit with about nine frames open, PDR on inclusion not run); the cover statements of the harness are run by no task, because the smtbmc cover task never finished |
 | formal proofs and the current RTL | the proof tasks ran on the RTL of main `55c540d` and have not been rerun on the bank changes of `c4098a0` (write-back priority, walker waits); the formal build elaborates with them and the walk passes |
