@@ -637,6 +637,7 @@
   `include "test_retire_recommission.svh"
   `include "test_retire_rejected.svh"
   `include "test_walker_fill.svh"
+  `include "test_walker_late_fill.svh"
   `include "test_walker_cleanunique.svh"
   `include "test_first_cycle_commands.svh"
   `include "test_maint_ops.svh"
@@ -652,6 +653,7 @@
   `FL2_TEST(test_retire_recommission)
   `FL2_TEST(test_retire_rejected)
   `FL2_TEST(test_walker_fill)
+  `FL2_TEST(test_walker_late_fill)
   `FL2_TEST(test_walker_cleanunique)
   `FL2_TEST(test_first_cycle_commands)
   `FL2_TEST(test_maint_ops)
