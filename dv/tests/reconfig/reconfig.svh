@@ -634,11 +634,13 @@
   `include "test_commit_forbidden_victim.svh"
   `include "test_fill_error_ways.svh"
   `include "test_retire_traffic.svh"
+  `include "test_retire_write_priority.svh"
   `include "test_retire_recommission.svh"
   `include "test_retire_rejected.svh"
   `include "test_walker_fill.svh"
   `include "test_walker_late_fill.svh"
   `include "test_walker_cleanunique.svh"
+  `include "test_walker_busy_line.svh"
   `include "test_first_cycle_commands.svh"
   `include "test_maint_ops.svh"
 
@@ -650,10 +652,12 @@
   `FL2_TEST(test_commit_forbidden_victim)
   `FL2_TEST(test_fill_error_ways)
   `FL2_TEST(test_retire_traffic)
+  `FL2_TEST(test_retire_write_priority)
   `FL2_TEST(test_retire_recommission)
   `FL2_TEST(test_retire_rejected)
   `FL2_TEST(test_walker_fill)
   `FL2_TEST(test_walker_late_fill)
   `FL2_TEST(test_walker_cleanunique)
+  `FL2_TEST(test_walker_busy_line)
   `FL2_TEST(test_first_cycle_commands)
   `FL2_TEST(test_maint_ops)
