@@ -169,7 +169,7 @@ already handled, not built yet or still open.
        on no allocation lands outside the new masks.
      - Bank unit ``commit_victim`` (stall at most 2 cycles), top-level
        ``test_commit_forbidden_victim`` and ``test_commit_stall_same_traffic``
-       (``make perf-commit``, 1 cycle on the large build). The older
+       (``make perf-commit``, 1 cycle on both builds). The older
        ``test_commit_stall`` is a known issue, because its saturated memory
        turns a one-cycle shift into a different response order.
    * - A12
