@@ -184,12 +184,11 @@ below is checked by `bmc`, and the bound checker `fl2_coherence_sva` is checked 
 | `reach_handover` | ABC `dc2`, `&scorr`, `bmc3 -c`, expects a counterexample, no trace | up to 48 cycles | reached: a read beat at core 1 after a write by core 0, in step 32 | 7 minutes | RTL of `55c540d`, harness as in `6229aa5` |
 | `formal-walk` | Verilator, 20 seeds of 20,000 cycles | | pass on every seed, longest request 78 cycles | 3 minutes with the build | `415df78`, on main `c4098a0` |
 | `pdr_single_writer` (`make formal-unbounded`) | ABC `&scorr`, `pdr`, unbounded | | timeout, no result: PDR had about nine frames open after 11 minutes, past the model build | 15 minutes (the task's limit) | RTL of `55c540d`, harness and checker as in `415df78` |
-| `pdr_inclusion` (`make formal-unbounded`) | ABC `&scorr`, `pdr`, unbounded | | not run, for lack of time | | |
+| `pdr_inclusion` (`make formal-unbounded`) | ABC `&scorr`, `pdr`, unbounded | | timeout, no result: PDR had about nine frames open after 10 minutes, past the model build | 15 minutes (the task's limit) | RTL of main `c4098a0`, harness and checker as in `415df78` |
 
-The proof tasks ran before this branch was rebased onto main `c4098a0`, whose bank changes
-(request write-backs ahead of walker write-backs, walker visits that wait behind a busy
-line) they have not seen. Main `6e43f5d` in between changed only testbench files. The
-commits named are those after the rebase that hold the same harness and checker. The
+The proof tasks ran on the RTL of main `55c540d` (or `c4098a0` for `pdr_inclusion`) and
+have not seen the bank changes merged since then (write-back priority, walker waits, the
+refetch). The commits named are those on main that hold the same harness and checker. The
 checker commit `415df78` changes only the completion count behind `sva_progress`, which the
 proof tasks do not check. An earlier run of `bmc` on the harness of `4ce03ab`, before the
 checker could pick a line and before it took a WriteBack ahead of a CR on the same edge,
@@ -227,8 +226,8 @@ but do not fail it. The other known issues are:
 | order of a CR against a later write of the same core | the bank must take a snoop response before any write its core issues after it, and the RTL gets this from pipeline latency (a CR reaches the bank the cycle after its handshake, a write needs AW, four W beats and P0 to P2); a bound assertion checks only that every CR is taken when offered, so a change that delays CRs into the bank would break the rule unseen (found by the directory model) |
 | `test_commit_stall` on the large build | its reads complete up to 888 cycles later with commits than without, but that is not a stall. Hits and misses are the same in both runs. The workload asks 1.2 memory R beats per cycle, more than the channel carries, so reads queue in the memory model, which answers the due reads in random order, and one ID per core makes every read wait for the older ones. The first difference is one memory AR issued a cycle later, after which the order of every later memory response changes. `test_commit_stall_same_traffic` measures the stall itself |
 | file size | `fl2_bank.sv` has about 640 lines that are not blank or comments, past the guide of about 600 lines of logic, most of them instance connections of the bank's units; it has not been split |
-| depth of the formal proofs | `bmc` proves the properties for the first 36 cycles after reset only, which holds the first read of the watched byte and a first handover between the cores but nothing longer; single writer and inclusion have no unbounded proof (PDR on single writer timed out at its 15-minute limit with about nine frames open, PDR on inclusion not run); the cover statements of the harness are run by no task, because the smtbmc cover task never finished |
-| formal proofs and the current RTL | the proof tasks ran on the RTL of main `55c540d` and have not been rerun on the bank changes of `c4098a0` (write-back priority, walker waits); the formal build elaborates with them and the walk passes |
+| depth of the formal proofs | `bmc` proves the properties for the first 36 cycles after reset only, which holds the first read of the watched byte and a first handover between the cores but nothing longer; single writer and inclusion have no unbounded proof (PDR on each of them timed out at its 15-minute limit with about nine frames open); the cover statements of the harness are run by no task, because the smtbmc cover task never finished |
+| formal proofs and the current RTL | `bmc` and the reach tasks ran on the RTL of main `55c540d` and have not been rerun since, so the bank changes merged after it (write-back priority, walker waits, the refetch) are not covered by them; the walk passed on `c4098a0` |
 | progress bound of the formal build | 128 cycles in the Performance limits of the specification, not proved, because the bounded run stops at 36 cycles and no unbounded engine has closed; only the walk checks it (longest request 78 cycles) |
 | proof harness scope | the L1s use one line only, so evictions, back-invalidation, victim write-backs and way reservations are never exercised by the proofs or the walk; MakeInvalid is left out because it discards the last written value; no L1 writes the line while a WriteNoSnoop of it is outstanding; the watched byte is fixed at byte 39, the other bytes are zero and the data arrays start at zero; the proofs fix the tag of the watched line (0x965a3c) and leave only its set free, while the walk keeps the whole address random; APB is tied off and the memory never answers an error |
 | bound checker in simulation | `fl2_coherence_sva` watches one line per run, that of the first request after reset unless the plusarg `+coherence_pick=N` names request N, and no test list or soak run passes the plusarg yet; requests before the watch begins are not followed, so a core that already holds the line is not checked; data and memory properties have no port-level version, because an L1 store is silent |
