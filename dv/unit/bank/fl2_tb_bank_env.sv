@@ -43,6 +43,11 @@ module fl2_tb_bank_env
     sample.mem_aw_line = mem_monitor.aw_line;
     sample.mem_b_valid = mem_monitor.b_valid;
     sample.mem_b_id = mem_monitor.b_id;
+    sample.fill_alloc = fl2_tb_bank.u_bank.mshr_cmd.cmd == fl2_bank_pkg::MCMD_ALLOC
+        && fl2_tb_bank.u_bank.mshr_cmd.alloc.miss;
+    sample.fill_alloc_mshr = fl2_tb_bank.u_bank.mshr_cmd.idx;
+    sample.fill_alloc_port = fl2_tb_bank.u_bank.mshr_cmd.alloc.port;
+    sample.fill_alloc_line = fl2_tb_bank.u_bank.mshr_cmd.alloc.line;
     model.step(sample, !rst_n);
 
     req.valid <= model.drive_req_valid;

@@ -31,6 +31,10 @@ package fl2_tb_bank_model_pkg;
     line_addr_t mem_aw_line;
     logic mem_b_valid;
     wb_idx_t mem_b_id;
+    logic fill_alloc;
+    mshr_idx_t fill_alloc_mshr;
+    core_idx_t fill_alloc_port;
+    line_addr_t fill_alloc_line;
   } bank_sample_t;
 
   // A class rather than module functions, because the simulator inlines module functions
@@ -119,7 +123,6 @@ package fl2_tb_bank_model_pkg;
     // Lines whose data a test broke while clean, where a write that must merge into the
     // failed word waits for the refetch
     bit refetch_lines[line_addr_t];
-    longint line_released[line_addr_t];
     mshr_idx_t failed_mshr[line_addr_t];
     bit failed_mergeable[line_addr_t];
     bit fill_error[int];
@@ -717,7 +720,6 @@ package fl2_tb_bank_model_pkg;
       end else if (expect_data != (response.kind == RSP_DATA)) begin
         tb_error($sformatf("%s answered %s", request_text(id), response.kind.name()));
       end
-      line_released[request.line] = cycle;
       requests[id].kind = response.kind;
       requests[id].error = response.error;
       requests[id].shared = response.shared;
@@ -1142,22 +1144,29 @@ package fl2_tb_bank_model_pkg;
     // ---------------------------------------------------------------------------------
     // Memory and configuration monitors
 
-    // The request that started a failed fill is the first one granted after the line's
-    // previous transaction ended, either still in the bank or NACKed on the fill's own
-    // MSHR. Reads merged onto a read fill fail with it, other waiters retry.
-    function void mark_failed_fill(line_addr_t line, mshr_idx_t mshr);
-      int owner;
-      longint after;
-      owner = -1;
-      after = line_released.exists(line) ? line_released[line] : -1;
+    // Request whose miss allocated each MSHR. The bank's own allocation command names it,
+    // because several requests for the line can be NACKed on the same MSHR number around
+    // that time for other reasons (a reserved line, no way free), and the order of their
+    // grants does not tell them apart.
+    int fill_owner[int];
+
+    function void observe_fill_alloc();
+      if (!in.fill_alloc) return;
+      fill_owner.delete(int'(in.fill_alloc_mshr));
       foreach (outstanding[id]) begin
-        if (requests[id].line == line && requests[id].granted >= after &&
-            (requests[id].phase == REQ_BANK ||
-             (requests[id].phase == REQ_NACKED && requests[id].nack_mshr == mshr))) begin
-          if (owner < 0 || requests[id].granted < requests[owner].granted) owner = id;
+        if (requests[id].port == in.fill_alloc_port && requests[id].line == in.fill_alloc_line
+            && requests[id].phase == REQ_BANK) begin
+          fill_owner[int'(in.fill_alloc_mshr)] = id;
         end
       end
-      if (owner < 0) return;
+    endfunction
+
+    // Reads merged onto a read fill fail with it, other waiters retry
+    function void mark_failed_fill(line_addr_t line, mshr_idx_t mshr);
+      int owner;
+      if (!fill_owner.exists(int'(mshr))) return;
+      owner = fill_owner[int'(mshr)];
+      if (!outstanding.exists(owner) || requests[owner].line != line) return;
       may_fail[owner] = 1'b1;
       failed_mshr[line] = mshr;
       failed_mergeable[line] = requests[owner].op inside {OP_READ_SHARED, OP_READ_NOSNOOP};
@@ -1665,13 +1674,13 @@ package fl2_tb_bank_model_pkg;
       l1.delete();
       alloc_cores.delete();
       alloc_start.delete();
+      fill_owner.delete();
       fill_line.delete();
       fill_error.delete();
       write_line.delete();
       writes_open.delete();
       may_fail.delete();
       refetch_lines.delete();
-      line_released.delete();
       failed_mshr.delete();
       failed_mergeable.delete();
       for (int unsigned port = 0; port < NUM_CORES; port++) begin
@@ -1746,6 +1755,7 @@ package fl2_tb_bank_model_pkg;
       end
 
       // What happened at this edge
+      observe_fill_alloc();
       observe_memory();
       observe_config();
       observe_grants();
