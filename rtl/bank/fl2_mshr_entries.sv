@@ -240,19 +240,45 @@ module fl2_mshr_entries
     return (upper != '0) ? lowest_upper : lowest;
   endfunction
 
-  // Internal pass candidate
+  // Internal pass candidate. The round-robin pick of a plain completion is made a cycle
+  // ahead from registers and checked again against the entry when it is offered, because
+  // a pick over every entry in the same cycle would sit on the path through the arbiter
+  // into the tag RAM address. A pick that no longer holds is dropped for that cycle.
   logic [NUM_MSHRS-1:0] plain_ready;
+  logic [NUM_MSHRS-1:0] plain_granted;
+  mshr_idx_t plain_next;
   mshr_idx_t plain_idx;
+  logic plain_picked;
   logic plain_any;
   mshr_idx_t pass_pointer;
 
   assign plain_ready = ready & ~needs_stage & ~set_blocked;
-  assign plain_any   = plain_ready != '0;
-  assign plain_idx   = round_robin(plain_ready, pass_pointer);
+
+  always_comb begin
+    plain_granted = '0;
+    if (grant_pass) begin
+      plain_granted[pass_req.mshr] = 1'b1;
+    end
+  end
+
+  assign plain_next = round_robin(plain_ready & ~plain_granted, pass_pointer);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      plain_picked <= 1'b0;
+      plain_idx <= '0;
+    end else begin
+      plain_picked <= (plain_ready & ~plain_granted) != '0;
+      plain_idx <= plain_next;
+    end
+  end
+
+  assign plain_any = plain_picked && plain_ready[plain_idx];
 
   logic merge_offer;
   logic loaded_offer;
   logic blend_offer;
+  logic stage_offer;
 
   // Snoop data staged for an MSHR that writes have merged into is first blended with
   // the written bytes from the array, because the writes are newer than the snoop data
@@ -260,58 +286,74 @@ module fl2_mshr_entries
   assign loaded_offer = stage_loaded && !pass_busy[stage_mshr] && !set_blocked[stage_mshr];
   assign blend_offer = loaded_offer && !miss[stage_mshr] && written[stage_mshr] != '0
       && !blended[stage_mshr];
+  assign stage_offer = merge_offer || loaded_offer;
+
+  // Both candidates are read out in full, so the offer only picks between them at the end
+  function automatic pass_req_t entry_pass(mshr_idx_t m);
+    pass_req_t req;
+    req = '0;
+    req.mshr = m;
+    req.line = line[m];
+    req.op = op[m];
+    req.port = port[m];
+    req.slot = slot[m];
+    req.written = written[m];
+    return req;
+  endfunction
+
+  function automatic mshr_info_t entry_info(mshr_idx_t m);
+    mshr_info_t info;
+    info = '0;
+    info.way = way[m];
+    info.miss = miss[m];
+    info.fill_error = fill_error[m];
+    info.prep = prep[m];
+    info.refetch = refetch[m];
+    info.drain = drain[m];
+    info.clean_written = clean_written[m];
+    info.rewritten = rewritten[m];
+    info.snooped = snoop_result[m].snooped;
+    info.kept = snoop_result[m].kept;
+    info.passed_dirty = snoop_result[m].passed_dirty;
+    return info;
+  endfunction
+
+  pass_req_t  stage_pass;
+  pass_req_t  plain_pass;
+  mshr_info_t stage_info;
+  mshr_info_t plain_info;
+
+  assign stage_pass = entry_pass(stage_mshr);
+  assign plain_pass = entry_pass(plain_idx);
+  assign stage_info = entry_info(stage_mshr);
+  assign plain_info = entry_info(plain_idx);
 
   always_comb begin
-    mshr_idx_t m;
-    pass_req = '0;
-    pass_info = '0;
-    m = plain_idx;
+    pass_req  = stage_offer ? stage_pass : plain_pass;
+    pass_info = stage_offer ? stage_info : plain_info;
     if (merge_offer) begin
-      m = stage_mshr;
       pass_req.valid = 1'b1;
       pass_req.pass = PASS_MERGE;
       pass_req.writes_data = 1'b1;
-    end else if (blend_offer) begin
-      m = stage_mshr;
-      pass_req.valid = 1'b1;
-      pass_req.pass = PASS_BLEND;
-    end else if (loaded_offer) begin
-      m = stage_mshr;
-      pass_req.valid = 1'b1;
-      pass_req.pass = PASS_COMPLETE;
-      pass_req.writes_data = 1'b1;
-      pass_req.may_alloc_wb = op_is_clean(op[m]);
-    end else if (plain_any) begin
-      pass_req.valid = 1'b1;
-      pass_req.pass = PASS_COMPLETE;
-      pass_req.may_alloc_wb = op_is_clean(op[m]) && !clean_written[m];
-    end
-    pass_req.mshr = m;
-    pass_req.line = line[m];
-
-    pass_req.op = op[m];
-    pass_req.port = port[m];
-    pass_req.slot = slot[m];
-    pass_info.way = way[m];
-    pass_info.miss = miss[m];
-    pass_info.fill_error = fill_error[m];
-    pass_info.prep = prep[m];
-    pass_info.refetch = refetch[m];
-    pass_info.drain = drain[m];
-    pass_info.clean_written = clean_written[m];
-    pass_info.rewritten = rewritten[m];
-    pass_info.buffered = loaded_offer && !merge_offer;
-    pass_req.written = written[m];
-    pass_info.snooped = snoop_result[m].snooped;
-    pass_info.kept = snoop_result[m].kept;
-    pass_info.passed_dirty = snoop_result[m].passed_dirty;
-    if (merge_offer) begin
       pass_req.op = stage_merge.op;
       pass_req.port = stage_merge.port;
       pass_req.slot = stage_merge.slot;
       pass_info.merge_error = stage_error;
       pass_info.standalone = stage_merge.standalone;
+    end else if (blend_offer) begin
+      pass_req.valid = 1'b1;
+      pass_req.pass  = PASS_BLEND;
+    end else if (loaded_offer) begin
+      pass_req.valid = 1'b1;
+      pass_req.pass = PASS_COMPLETE;
+      pass_req.writes_data = 1'b1;
+      pass_req.may_alloc_wb = op_is_clean(stage_pass.op);
+    end else if (plain_any) begin
+      pass_req.valid = 1'b1;
+      pass_req.pass = PASS_COMPLETE;
+      pass_req.may_alloc_wb = op_is_clean(plain_pass.op) && !plain_info.clean_written;
     end
+    pass_info.buffered = loaded_offer && !merge_offer;
   end
 
   // Staging loader
