@@ -95,6 +95,9 @@ module fl2_bank
   logic [NUM_CORES-1:0] grant_port;
   logic grant_pass;
   logic grant_work;
+  logic [NUM_CORES-1:0] pick_port;
+  logic pick_pass;
+  logic pick_work;
   line_addr_t query_line;
   cam_t query_cam;
   logic p0_partial;
@@ -202,6 +205,9 @@ module fl2_bank
       .mshr_free(mshr_free),
       .wb_free(wb_free),
       .staging_idle(staging_idle),
+      .pick_pass(pick_pass),
+      .pick_work(pick_work),
+      .pick_port(pick_port),
       .grant_port(grant_port),
       .grant_pass(grant_pass),
       .grant_work(grant_work)
@@ -215,6 +221,9 @@ module fl2_bank
       .grant_port(grant_port),
       .grant_pass(grant_pass),
       .grant_work(grant_work),
+      .pick_pass(pick_pass),
+      .pick_work(pick_work),
+      .pick_port(pick_port),
       .port_req(req.req),
       .pass_req(pass_req),
       .work_req(work_req),

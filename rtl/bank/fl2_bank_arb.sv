@@ -51,6 +51,11 @@ module fl2_bank_arb
     input logic [WB_COUNT_W-1:0] wb_free,
     input logic staging_idle,
 
+    // Winners before the open and priority gates, for the operation select of P0
+    output logic pick_pass,
+    output logic pick_work,
+    output logic [NUM_CORES-1:0] pick_port,
+
     output logic [NUM_CORES-1:0] grant_port,
     output logic grant_pass,
     output logic grant_work
@@ -120,15 +125,19 @@ module fl2_bank_arb
   end
 
   always_comb begin
-    grant_port = '0;
+    pick_port = '0;
     for (int unsigned k = 0; k < NUM_CORES; k++) begin
       core_idx_t p;
       p = pointer + core_idx_t'(k);
-      if (open && !pass_ok && !work_ok && eligible[p] && grant_port == '0) begin
-        grant_port[p] = 1'b1;
+      if (eligible[p] && pick_port == '0) begin
+        pick_port[p] = 1'b1;
       end
     end
   end
+
+  assign pick_pass  = pass_ok;
+  assign pick_work  = work_ok;
+  assign grant_port = (open && !pass_ok && !work_ok) ? pick_port : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -6,10 +6,13 @@ module fl2_bank_lookup
     input logic clk,
     input logic rst_n,
 
-    // Grants
+    // Grants, and the winners they come from
     input logic [NUM_CORES-1:0] grant_port,
     input logic grant_pass,
     input logic grant_work,
+    input logic pick_pass,
+    input logic pick_work,
+    input logic [NUM_CORES-1:0] pick_port,
     input req_t [NUM_CORES-1:0] port_req,
     input pass_req_t pass_req,
     input work_req_t work_req,
@@ -35,7 +38,9 @@ module fl2_bank_lookup
     output logic p1_alloc_wb
 );
 
-  // Selected operation
+  // Selected operation. The arbiter's winners pick the operation and the tag RAM address,
+  // and the grants only make it valid. The address drives every macro of the tag row, so
+  // it must not wait for the open and priority gates as well.
   pipe_op_t p0_op;
   line_data_t p0_data;
   line_strb_t p0_strb;
@@ -49,7 +54,7 @@ module fl2_bank_lookup
     p0_strb = '0;
     p0_writes_data = 1'b0;
     p0_alloc_wb = 1'b0;
-    if (grant_pass && pass_req.valid) begin
+    if (pick_pass) begin
       p0_op.pass = pass_req.pass;
       p0_op.mshr = pass_req.mshr;
       p0_op.port = pass_req.port;
@@ -59,7 +64,7 @@ module fl2_bank_lookup
       p0_writes_data = pass_req.writes_data;
       p0_alloc_wb = pass_req.may_alloc_wb;
       p0_strb = pass_req.written;
-    end else if (grant_work && work_req.valid) begin
+    end else if (pick_work) begin
       p0_op.pass = PASS_WORK;
       p0_op.line = work_req.line;
       p0_op.work = work_req.kind;
@@ -68,7 +73,7 @@ module fl2_bank_lookup
       p0_alloc_wb = work_req.may_alloc_wb;
     end else begin
       for (int unsigned p = 0; p < NUM_CORES; p++) begin
-        if (grant_port[p]) begin
+        if (pick_port[p]) begin
           p0_op.pass = PASS_PORT;
           p0_op.port = core_idx_t'(p);
           p0_op.op = port_req[p].op;
