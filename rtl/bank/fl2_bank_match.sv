@@ -141,20 +141,24 @@ module fl2_bank_match
 
   assign hit = hit_ways != '0;
 
-  // Walker visits. A set/way visit takes the named way from the corrected row, so a
-  // stuck tag bit cannot send the line to a wrong address, and a by-address visit takes
-  // the hit way.
+  // Walker visits. A set/way visit takes the named way from the raw row, and a by-address
+  // visit takes the hit way. A tag error in a way in use repeats the visit from the
+  // corrected row, so a stuck tag bit cannot send the line to a wrong address. Errors in
+  // a retired way raise no repeat, and such a way holds no valid line, so an error in the
+  // named way only skips the visit. The corrector stays off the decision this way.
   logic walk_by_way;
+  logic walk_way_error;
   way_idx_t walk_way;
   tag_entry_t walk_entry;
 
   assign walk_op = p1_pass == PASS_WORK && !(p1_work inside {WORK_SCRUB, WORK_REFETCH});
   assign walk_by_way = !p1_by_line;
   assign walk_way = walk_by_way ? p1_way : hit_way;
-  assign walk_entry = walk_by_way ? row_fixed[p1_way] : hit_entry_raw;
+  assign walk_way_error = (tag_rd_single[p1_way] || tag_rd_double[p1_way]) && !p1_override;
+  assign walk_entry = walk_by_way ? row_raw[p1_way] : hit_entry_raw;
   assign walk_line = walk_by_way ? make_line(walk_entry.tag, set, BANK_ID) : p1_line;
-  assign walk_present = walk_by_way ? walk_entry.valid && !(tag_rd_double[p1_way]
-      && !p1_override) && walk_line >= walk_first && walk_line <= walk_last : hit;
+  assign walk_present = walk_by_way ? walk_entry.valid && !walk_way_error
+      && walk_line >= walk_first && walk_line <= walk_last : hit;
 
   // Entry of the line. Without a tag error the raw row is the corrected row, so the
   // decision uses the raw bits and keeps the corrector off the P1 path.
