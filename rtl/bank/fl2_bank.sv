@@ -289,6 +289,7 @@ module fl2_bank
   logic pipe_data_en;
   logic pipe_data_we;
   logic [ROW_W-1:0] pipe_data_row;
+  logic [ROW_W-1:0] pipe_data_write_row;
   word_mask_t pipe_data_word_mask;
   line_data_t pipe_data_wdata;
   logic p1_lost;
@@ -331,6 +332,7 @@ module fl2_bank
       .data_en(pipe_data_en),
       .data_we(pipe_data_we),
       .data_row(pipe_data_row),
+      .data_write_row(pipe_data_write_row),
       .data_word_mask(pipe_data_word_mask),
       .data_wdata(pipe_data_wdata),
       .mshr_free_idx(mshr_free_idx),
@@ -750,6 +752,7 @@ module fl2_bank
       .pipe_en(pipe_data_en),
       .pipe_we(pipe_data_we),
       .pipe_row(pipe_data_row),
+      .pipe_write_row(pipe_data_write_row),
       .pipe_word_mask(pipe_data_word_mask),
       .pipe_wdata(pipe_data_wdata),
       .data_en(arr.data_en),

@@ -30,6 +30,7 @@ module fl2_bank_correct
     input logic pipe_en,
     input logic pipe_we,
     input logic [ROW_W-1:0] pipe_row,
+    input logic [ROW_W-1:0] pipe_write_row,
     input word_mask_t pipe_word_mask,
     input line_data_t pipe_wdata,
     output logic data_en,
@@ -51,13 +52,15 @@ module fl2_bank_correct
     tag_t tag;
   } tracked_read_t;
 
-  // Data writes seen at the array, the correction write included
+  // Data writes seen at the array, the correction write included. The row is taken from
+  // registers only, because the pipeline's row mux also carries the late P1 read row.
   logic write_seen;
+  logic [ROW_W-1:0] write_row;
 
   assign write_seen = data_en && data_we;
 
   function automatic logic overwrites(logic [ROW_W-1:0] row);
-    return write_seen && data_row == row;
+    return write_seen && write_row == row;
   endfunction
 
   // Reads on their way to P3
@@ -90,6 +93,7 @@ module fl2_bank_correct
       && !overwrites(p3_read.row) && rd_single != '0 && rd_double == '0 && !fix_valid;
 
   assign fix_write = correct_pass && fix_valid;
+  assign write_row = fix_write ? fix_row : pipe_write_row;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

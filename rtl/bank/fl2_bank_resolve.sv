@@ -54,6 +54,7 @@ module fl2_bank_resolve
     output logic data_en,
     output logic data_we,
     output logic [ROW_W-1:0] data_row,
+    output logic [ROW_W-1:0] data_write_row,
     output word_mask_t data_word_mask,
     output line_data_t data_wdata,
 
@@ -332,6 +333,7 @@ module fl2_bank_resolve
       .data_en(data_en),
       .data_we(data_we),
       .data_row(data_row),
+      .data_write_row(data_write_row),
       .data_word_mask(data_word_mask),
       .data_wdata(data_wdata),
       .plru_touch(plru_touch),

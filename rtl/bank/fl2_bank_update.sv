@@ -82,6 +82,7 @@ module fl2_bank_update
     output logic data_en,
     output logic data_we,
     output logic [ROW_W-1:0] data_row,
+    output logic [ROW_W-1:0] data_write_row,
     output word_mask_t data_word_mask,
     output line_data_t data_wdata,
 
@@ -289,7 +290,8 @@ module fl2_bank_update
   // Data RAM: P1 read or P2 write, never both
   assign data_en = data_read || p2_data_we;
   assign data_we = p2_data_we;
-  assign data_row = p2_data_we ? {p2_set, p2_way} : data_read_row;
+  assign data_write_row = {p2_set, p2_way};
+  assign data_row = p2_data_we ? data_write_row : data_read_row;
   assign data_word_mask = p2_word_mask;
   assign data_wdata = p2_from_staging ? staging : p2_data;
 
