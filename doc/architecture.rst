@@ -270,8 +270,11 @@ Tag errors
 
 Tag compare runs on the raw bits in parallel with the syndrome check, and
 the check only acts at the P2 registers, so the decision never waits for it.
-The one exception is a set/way visit of the way walker, which takes the named
-way from the corrected row and so puts the corrector on its P1 path.
+A set/way visit of the way walker also takes the named way from the raw row.
+An error in a way in use repeats the visit from the corrected row, as below,
+so a flipped tag bit never sends a line to a wrong address. If the named way
+is retired, an error in it only skips the visit, because a retired way holds
+no valid line once its walk has ended.
 When the check finds a single-bit error in a non-retired way, the operation's
 data access is cancelled, the corrected row is written back at P2, and the
 operation is run again from the corrected row, which the bank holds in a
@@ -429,6 +432,15 @@ then writes the data array, the tag entry and the requester's read slot.
 ``fl2_mshr`` wires two parts together. ``fl2_mshr_entries`` holds the CAM,
 the entries, the waiters, the wake-ups, the pass offers and the memory reads,
 and ``fl2_mshr_stage`` holds the line buffer and the staging register.
+
+A completion pass with nothing in the staging register is picked round-robin
+a cycle before it is offered, and the pick is checked again against the
+entry's current state when it is offered. If the entry is no longer ready (a
+pass was just granted to it, or an operation on its set entered P1), no such
+pass is offered in that cycle and the next pick follows. This keeps the pick
+over every entry off the path from the pipeline registers through the arbiter
+into the tag RAM address. Passes from the staging register are offered in the
+cycle they become ready.
 
 Victims and memory
 ------------------
