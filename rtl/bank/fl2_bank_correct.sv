@@ -14,7 +14,8 @@ module fl2_bank_correct
     input logic clk,
     input logic rst_n,
 
-    // Reads of the pipeline, from P1 to the decoded data in P3
+    // Reads of the pipeline, from P1 to the decoded data in P3, with the entry of the line
+    // in P2
     input logic read,
     input logic [ROW_W-1:0] read_row,
     input tag_t read_tag,
@@ -46,10 +47,8 @@ module fl2_bank_correct
 
   typedef struct packed {
     logic read;
-    logic checked;
     logic stale;
     logic [ROW_W-1:0] row;
-    tag_t tag;
   } tracked_read_t;
 
   // Data writes seen at the array, the correction write included. The row is taken from
@@ -66,19 +65,23 @@ module fl2_bank_correct
   // Reads on their way to P3
   tracked_read_t p2_read;
   tracked_read_t p3_read;
+  logic p3_checked;
+  tag_t p3_tag;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       p2_read <= '0;
       p3_read <= '0;
+      p3_checked <= 1'b0;
+      p3_tag <= '0;
     end else begin
       p2_read.read <= read;
-      p2_read.checked <= read_checked;
       p2_read.stale <= 1'b0;
       p2_read.row <= read_row;
-      p2_read.tag <= read_tag;
       p3_read <= p2_read;
       p3_read.stale <= p2_read.stale || overwrites(p2_read.row);
+      p3_checked <= read_checked;
+      p3_tag <= read_tag;
     end
   end
 
@@ -89,7 +92,7 @@ module fl2_bank_correct
   logic capture;
   logic fix_write;
 
-  assign capture = p3_read.read && p3_read.checked && !p3_read.stale
+  assign capture = p3_read.read && p3_checked && !p3_read.stale
       && !overwrites(p3_read.row) && rd_single != '0 && rd_double == '0 && !fix_valid;
 
   assign fix_write = correct_pass && fix_valid;
@@ -113,7 +116,7 @@ module fl2_bank_correct
   end
 
   assign correct_valid = capture;
-  assign correct_line = make_line(p3_read.tag, p3_read.row[ROW_W-1:WAY_W], BANK_ID);
+  assign correct_line = make_line(p3_tag, p3_read.row[ROW_W-1:WAY_W], BANK_ID);
 
   // Data RAM port
   assign data_en = pipe_en || fix_write;

@@ -24,6 +24,7 @@ module fl2_bank_errors
     input logic pipe_data_en,
     input logic pipe_data_we,
     input logic [ROW_W-1:0] pipe_data_row,
+    // Entry of the line read, a cycle after the read
     output tag_t read_tag,
     output logic read_checked,
 
@@ -83,33 +84,53 @@ module fl2_bank_errors
     p2_single_tag <= tag_rd_fixed[p1_single_way].tag;
   end
 
-  // Data reads carried to P3, where their decode is known
+  // Data reads carried to P3, where their decode is known. The read way settles late in
+  // P1, after the victim choice, so we register the tag fields of every way and pick the
+  // entry in P2.
+  typedef struct packed {
+    logic valid;
+    logic dirty;
+    tag_t tag;
+  } read_entry_t;
+
   typedef struct packed {
     logic read;
     set_idx_t set;
     way_idx_t way;
-    tag_entry_t entry;
   } data_read_t;
 
   data_read_t p1_data_read;
   data_read_t p2_data_read;
   data_read_t p3_data_read;
+  read_entry_t [NUM_WAYS-1:0] p2_row_entries;
+  read_entry_t p2_read_entry;
+  read_entry_t p3_read_entry;
 
   always_comb begin
     p1_data_read.read = pipe_data_en && !pipe_data_we;
     p1_data_read.set = pipe_data_row[ROW_W-1:WAY_W];
     p1_data_read.way = pipe_data_row[WAY_W-1:0];
-    p1_data_read.entry = tag_rd_raw[p1_data_read.way];
-    p1_data_read.entry.valid &= !ignored[p1_data_read.way];
   end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned w = 0; w < NUM_WAYS; w++) begin
+      p2_row_entries[w].valid <= tag_rd_raw[w].valid && !ignored[w];
+      p2_row_entries[w].dirty <= tag_rd_raw[w].dirty;
+      p2_row_entries[w].tag <= tag_rd_raw[w].tag;
+    end
+  end
+
+  assign p2_read_entry = p2_row_entries[p2_data_read.way];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       p2_data_read <= '0;
       p3_data_read <= '0;
+      p3_read_entry <= '0;
     end else begin
       p2_data_read <= p1_data_read;
       p3_data_read <= p2_data_read;
+      p3_read_entry <= p2_read_entry;
     end
   end
 
@@ -155,11 +176,11 @@ module fl2_bank_errors
   logic refetch_repeat;
   line_addr_t p3_read_line;
 
-  assign p3_read_line = make_line(p3_data_read.entry.tag, p3_data_read.set, BANK_ID);
+  assign p3_read_line = make_line(p3_read_entry.tag, p3_data_read.set, BANK_ID);
   assign refetch_repeat = events.data_double && refetch_busy
       && refetch_queued_way == p3_data_read.way && refetch_queued == p3_read_line;
   assign data_error = (events.data_single || events.data_double) && p3_data_read.read
-      && p3_data_read.entry.valid && !refetch_repeat;
+      && p3_read_entry.valid && !refetch_repeat;
 
   always_comb begin
     err_found = '0;
@@ -186,11 +207,11 @@ module fl2_bank_errors
     };
     err_found_report[SOURCE_DATA] = '{
         err_class: !events.data_double ? ERR_CORRECTED
-            : p3_data_read.entry.dirty ? ERR_DOUBLE_DIRTY : ERR_DOUBLE_CLEAN,
+            : p3_read_entry.dirty ? ERR_DOUBLE_DIRTY : ERR_DOUBLE_CLEAN,
         array: ERR_ARRAY_DATA,
         set: p3_data_read.set,
         way: p3_data_read.way,
-        line: make_line(p3_data_read.entry.tag, p3_data_read.set, BANK_ID)
+        line: make_line(p3_read_entry.tag, p3_data_read.set, BANK_ID)
     };
     err_found_report[SOURCE_FILL] = '{
         err_class: ERR_MEM_READ,
@@ -219,11 +240,11 @@ module fl2_bank_errors
       .out_report(report)
   );
 
-  assign read_tag = p1_data_read.entry.tag;
-  assign read_checked = p1_data_read.entry.valid;
+  assign read_tag = p2_read_entry.tag;
+  assign read_checked = p2_read_entry.valid;
 
   // Refetch
-  assign read_clean = p3_data_read.read && p3_data_read.entry.valid && !p3_data_read.entry.dirty;
+  assign read_clean = p3_data_read.read && p3_read_entry.valid && !p3_read_entry.dirty;
   assign refetch_valid = refetch_event && read_clean;
   assign refetch_line = p3_read_line;
   assign refetch_way = p3_data_read.way;
