@@ -594,19 +594,22 @@ module fl2_bank
 
   // Internal pool. Work may hold at most INTERNAL_MSHRS MSHRs and half of the write-back
   // entries, counting the work operations in P1 and P2. A work MSHR that has no entry yet
-  // is counted as if it had one, because its clean step may still need it.
+  // is counted as if it had one, because its clean step may still need it. The counts of
+  // held MSHRs and entries come from registers and are compared for each number of work
+  // operations in flight, so P1 only picks one of the results.
   logic [NUM_MSHRS-1:0] work_mshr_wb;
   logic work_p1;
   logic [MSHR_COUNT_W:0] work_mshr_count;
   logic [WB_COUNT_W+1:0] work_wb_count;
   logic [1:0] work_in_flight;
+  logic [2:0] room_with;
 
   assign work_p1 = p1_valid && p1_op.pass == PASS_WORK;
   assign work_in_flight = 2'(work_p1) + 2'(p2_walk || refetch_p2);
 
   always_comb begin
-    work_mshr_count = (MSHR_COUNT_W + 1)'(work_in_flight);
-    work_wb_count   = (WB_COUNT_W + 2)'(work_in_flight);
+    work_mshr_count = '0;
+    work_wb_count   = '0;
     for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
       work_mshr_count += (MSHR_COUNT_W + 1)'(work_mshrs[m]);
       work_wb_count += (WB_COUNT_W + 2)'(work_mshrs[m] && !work_mshr_wb[m]);
@@ -614,10 +617,14 @@ module fl2_bank
     for (int unsigned e = 0; e < WB_ENTRIES; e++) begin
       work_wb_count += (WB_COUNT_W + 2)'(work_wb[e]);
     end
+    for (int unsigned k = 0; k < 3; k++) begin
+      room_with[k] = work_mshr_count + (MSHR_COUNT_W + 1)'(k)
+          < (MSHR_COUNT_W + 1)'(INTERNAL_MSHRS)
+          && work_wb_count + (WB_COUNT_W + 2)'(k) < (WB_COUNT_W + 2)'(WB_ENTRIES / 2);
+    end
   end
 
-  assign walk_room = work_mshr_count < (MSHR_COUNT_W + 1)'(INTERNAL_MSHRS)
-      && work_wb_count < (WB_COUNT_W + 2)'(WB_ENTRIES / 2);
+  assign walk_room = room_with[work_in_flight];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
