@@ -118,6 +118,7 @@ module fl2_bank
   logic p2_alloc_mshr;
   logic p2_alloc_wb;
   logic [MSHR_COUNT_W-1:0] mshr_free;
+  logic [2:0] mshr_free_over;
   mshr_idx_t mshr_free_idx;
   mshr_idx_t mshr_busy_idx;
   logic [WB_COUNT_W-1:0] wb_free;
@@ -202,7 +203,7 @@ module fl2_bank
       .p2_alloc_mshr(p2_alloc_mshr),
       .p2_alloc_wb(p2_alloc_wb),
       .p2_partial(p2_partial),
-      .mshr_free(mshr_free),
+      .mshr_free_over(mshr_free_over),
       .wb_free(wb_free),
       .staging_idle(staging_idle),
       .pick_pass(pick_pass),
@@ -486,6 +487,7 @@ module fl2_bank
       .stage_write_data(stage_write_data),
       .stage_write_error(stage_write_error),
       .free_count(mshr_free),
+      .free_over(mshr_free_over),
       .free_idx(mshr_free_idx),
       .busy_idx(mshr_busy_idx),
       .staging_idle(staging_idle),

@@ -47,7 +47,8 @@ module fl2_bank_arb
     input logic p2_partial,
 
     // Resources
-    input logic [MSHR_COUNT_W-1:0] mshr_free,
+    // More MSHRs free than the index, up to two
+    input logic [2:0] mshr_free_over,
     input logic [WB_COUNT_W-1:0] wb_free,
     input logic staging_idle,
 
@@ -61,13 +62,12 @@ module fl2_bank_arb
     output logic grant_work
 );
 
-  logic [MSHR_COUNT_W:0] mshr_needed;
+  logic [1:0] mshr_needed;
   logic [WB_COUNT_W:0] wb_needed;
   logic staging_ok;
   logic open;
 
-  assign mshr_needed = (MSHR_COUNT_W + 1)'(p1_valid && p1_wb_family)
-      + (MSHR_COUNT_W + 1)'(p2_alloc_mshr);
+  assign mshr_needed = 2'(p1_valid && p1_wb_family) + 2'(p2_alloc_mshr);
   assign wb_needed = (WB_COUNT_W + 1)'(p1_valid && p1_alloc_wb) + (WB_COUNT_W + 1)'(p2_alloc_wb);
   assign staging_ok = staging_idle && !(p1_valid && p1_partial) && !(p2_valid && p2_partial);
   assign open = enable && !(p1_valid && p1_writes_data);
@@ -107,7 +107,7 @@ module fl2_bank_arb
       // MSHR reserved for it before anything can be freed, so a request that finds no MSHR
       // in P1 is NACKed instead, and the last free MSHR is kept for write-backs.
       if (wb_family) begin
-        eligible[p] &= (MSHR_COUNT_W + 1)'(mshr_free) > mshr_needed;
+        eligible[p] &= mshr_free_over[mshr_needed];
       end else begin
         eligible[p] &= (WB_COUNT_W + 1)'(wb_free) > wb_needed;
       end

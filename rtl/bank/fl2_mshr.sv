@@ -36,6 +36,7 @@ module fl2_mshr
 
     // Resources
     output logic [MSHR_COUNT_W-1:0] free_count,
+    output logic [2:0] free_over,
     output mshr_idx_t free_idx,
     output mshr_idx_t busy_idx,
     output logic staging_idle,
@@ -119,6 +120,7 @@ module fl2_mshr
       .load_request(load_request),
       .load_mshr(load_mshr),
       .free_count(free_count),
+      .free_over(free_over),
       .free_idx(free_idx),
       .busy_idx(busy_idx),
       .fill_pending(fill_pending),

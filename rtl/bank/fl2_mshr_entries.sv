@@ -49,6 +49,7 @@ module fl2_mshr_entries
 
     // Resources
     output logic [MSHR_COUNT_W-1:0] free_count,
+    output logic [2:0] free_over,
     output mshr_idx_t free_idx,
     output mshr_idx_t busy_idx,
     output logic [NUM_MSHRS-1:0] fill_pending,
@@ -173,7 +174,29 @@ module fl2_mshr_entries
     end
   end
 
-  // Free entries
+  // Free entries. The arbiter only asks whether more entries are free than its requests
+  // in P1 and P2 need, at most two, so it gets counts saturated at three, which settle
+  // sooner than the full count.
+  function automatic logic [1:0] add_saturated(logic [1:0] a, logic [1:0] b);
+    logic [2:0] sum;
+    sum = 3'(a) + 3'(b);
+    return (sum > 3'd3) ? 2'd3 : sum[1:0];
+  endfunction
+
+  logic [1:0] free_tree[2*NUM_MSHRS-1];
+
+  always_comb begin
+    for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
+      free_tree[NUM_MSHRS-1+m] = {1'b0, state[m] == M_FREE};
+    end
+    for (int m = int'(NUM_MSHRS) - 2; m >= 0; m--) begin
+      free_tree[m] = add_saturated(free_tree[2*m+1], free_tree[2*m+2]);
+    end
+    for (int unsigned k = 0; k < 3; k++) begin
+      free_over[k] = free_tree[0] > 2'(k);
+    end
+  end
+
   always_comb begin
     free_count = '0;
     free_idx   = '0;
