@@ -115,14 +115,14 @@ SG13G2 PDK under `$PDK_ROOT`.
 | hit bandwidth, large build, four cores | at least 85% of 4 beats per cycle | 100% (4.0 beats per cycle) | `make perf-bandwidth` |
 | commit stall, bank unit test (`commit_victim`) | at most 16 cycles | 2 cycles | `make -C dv/unit/bank test` |
 | commit stall at the top level, worst extra delay of a read, on hit and miss traffic that the commits cannot change (`test_commit_stall_same_traffic`) | at most 16 cycles | 1 cycle on both builds (large 15 commits and 600 reads, small 22 commits and 200 reads) | `make perf-commit` |
-| retirement walk of one way in one bank under random traffic, bank unit test (`retire_walk`), large build | none for one bank (2,000 cycles for the whole block under use case 1 traffic) | 614 to 777 cycles | `make -C dv/unit/bank test` |
+| retirement walk of one way in one bank under random traffic, bank unit test (`retire_walk`), large build | none for one bank (2,000 cycles for the whole block under use case 1 traffic) | 549 to 559 cycles | `make -C dv/unit/bank test` |
 | retirement of a way one of whose lines every core keeps busy with ReadUnique, large build (`test_walker_busy_line`) | within 2,000 cycles of the APB write | 525 cycles, with one ReadUnique of the line completing between the RETIRE write and the walker's write-back of it | `make -C dv test ONLY=test_walker_busy_line BUILDS=large` |
 | walker write-backs among request write-backs while a fully dirty way retires and every core cleans L2-dirty lines, large build (`test_retire_write_priority`) | at most 53 (one per four of the 192 request write-backs, plus NUM_BANKS + 1 at the edges of the window) | 52 | `make -C dv test ONLY=test_retire_write_priority BUILDS=large` |
 | streaming misses, large build | none stated | 25 lines per 100 cycles, memory R channel busy 100% | `make perf-stream` |
 | way retirement under use case 1 traffic, large build | done within 2,000 cycles of the APB write | 1,491 cycles (256 dirty lines, 1,024 W beats), use case 1 traffic that uses no W beats of its own | `make perf-retire` |
 | bandwidth lost to the retirement, same traffic and seed without retirement | at most 15% | 8.2% (2.09 to 1.92 ACE data beats per cycle) | `make perf-retire` |
-| worst setup slack, large build, slow corner, 12.5 ns | at least 0 ns | -2.635 ns, 1,593 failing endpoints (not met) | `make synth` |
-| cells, flops, SRAM macros, area (large build) | none stated | 654,794 cells, 103,034 flops, 120 macros, 24.77 mm2 | `make synth` |
+| worst setup slack, large build, slow corner, 12.5 ns | at least 0 ns | -1.036 ns, 94 failing endpoints (not met), measured before the rebase onto the way walker fixes and the refetch, see `syn/README.rst` | `make synth` |
+| cells, flops, SRAM macros, area (large build) | none stated | 656,227 cells, 104,170 flops, 120 macros, 24.79 mm2 | `make synth` |
 | line coverage of `rtl/` | at least 90% | 99.8% (1,613 of 1,616 lines) | `make coverage` |
 | branch coverage of `rtl/` | at least 90% | 98.6% (1,004 of 1,018 branches) | `make coverage` |
 | cover points of the test plan | every one hit | 140 of 140 | `make coverage` |
@@ -222,11 +222,11 @@ but do not fail it. The other known issues are:
 |---|---|
 | write between a failed read and its refetch | a WriteBack that writes some whole words of a failed clean line before its refetch starts makes the line L2-dirty, so the refetch is dropped and the unwritten failed word answers SLVERR although memory still held it (found by reasoning, no test) |
 | corrected copies | each bank keeps one corrected copy for its correction pass, so a line with a single-bit error found while the copy is taken is corrected on a later read |
-| timing | `make synth` reports -2.635 ns worst setup slack at 80 MHz on the slow corner, 1,593 failing endpoints, for the RTL as it now stands. Two rounds of pipelining had brought the block from -4.645 ns to -0.062 ns before the way walker, the error handling and the way-wait wake-ups landed, and those put the request select and the tag RAM paths back over the period. `syn/README.rst` lists the figures, the paths and the changes. |
+| timing | `make synth` reports -1.036 ns worst setup slack at 80 MHz on the slow corner, 94 failing endpoints, on this round's RTL before its rebase onto the way walker fixes and the refetch (the rebased RTL has not been synthesized). Every failing path starts at the P1 operation register and runs through the PLRU read and the victim way into the data RAM address and the P2 registers of a miss, with long chains of small buffers on the PLRU set select and the victim way. The request select and the tag RAM paths now pass. `syn/README.rst` lists the figures, the paths and the changes. |
 | wake-up of a miss waiting for a way | such a miss is woken by any release in its set, except while its port has another request waiting on the same MSHR for that MSHR's line (a line waiter, a merged reader or a WriteNoSnoop being prepared); it then waits for that MSHR to end, which can be a whole memory read longer (found by the bank unit random tests) |
 | order of a CR against a later write of the same core | the bank must take a snoop response before any write its core issues after it, and the RTL gets this from pipeline latency (a CR reaches the bank the cycle after its handshake, a write needs AW, four W beats and P0 to P2); a bound assertion checks only that every CR is taken when offered, so a change that delays CRs into the bank would break the rule unseen (found by the directory model) |
 | `test_commit_stall` on the large build | its reads complete up to 888 cycles later with commits than without, but that is not a stall. Hits and misses are the same in both runs. The workload asks 1.2 memory R beats per cycle, more than the channel carries, so reads queue in the memory model, which answers the due reads in random order, and one ID per core makes every read wait for the older ones. The first difference is one memory AR issued a cycle later, after which the order of every later memory response changes. `test_commit_stall_same_traffic` measures the stall itself |
-| file size | `fl2_bank.sv` has about 640 lines that are not blank or comments, past the guide of about 600 lines of logic, most of them instance connections of the bank's units; it has not been split |
+| file size | `fl2_bank.sv` has about 690 lines that are not blank or comments, past the guide of about 600 lines of logic, most of them instance connections of the bank's units; it has not been split |
 | depth of the formal proofs | `bmc` proves the properties for the first 36 cycles after reset only, which holds the first read of the watched byte and a first handover between the cores but nothing longer; single writer and inclusion have no unbounded proof (PDR on single writer timed out at its 15-minute limit with about nine frames open, PDR on inclusion not run); the cover statements of the harness are run by no task, because the smtbmc cover task never finished |
 | formal proofs and the current RTL | the proof tasks ran on the RTL of main `55c540d` and have not been rerun on the bank changes of `c4098a0` (write-back priority, walker waits); the formal build elaborates with them and the walk passes |
 | progress bound of the formal build | 128 cycles in the Performance limits of the specification, not proved, because the bounded run stops at 36 cycles and no unbounded engine has closed; only the walk checks it (longest request 78 cycles) |
