@@ -95,6 +95,9 @@ module fl2_bank
   logic [NUM_CORES-1:0] grant_port;
   logic grant_pass;
   logic grant_work;
+  logic [NUM_CORES-1:0] pick_port;
+  logic pick_pass;
+  logic pick_work;
   line_addr_t query_line;
   cam_t query_cam;
   logic p0_partial;
@@ -115,6 +118,7 @@ module fl2_bank
   logic p2_alloc_mshr;
   logic p2_alloc_wb;
   logic [MSHR_COUNT_W-1:0] mshr_free;
+  logic [2:0] mshr_free_over;
   mshr_idx_t mshr_free_idx;
   mshr_idx_t mshr_busy_idx;
   logic [WB_COUNT_W-1:0] wb_free;
@@ -199,9 +203,12 @@ module fl2_bank
       .p2_alloc_mshr(p2_alloc_mshr),
       .p2_alloc_wb(p2_alloc_wb),
       .p2_partial(p2_partial),
-      .mshr_free(mshr_free),
+      .mshr_free_over(mshr_free_over),
       .wb_free(wb_free),
       .staging_idle(staging_idle),
+      .pick_pass(pick_pass),
+      .pick_work(pick_work),
+      .pick_port(pick_port),
       .grant_port(grant_port),
       .grant_pass(grant_pass),
       .grant_work(grant_work)
@@ -215,6 +222,9 @@ module fl2_bank
       .grant_port(grant_port),
       .grant_pass(grant_pass),
       .grant_work(grant_work),
+      .pick_pass(pick_pass),
+      .pick_work(pick_work),
+      .pick_port(pick_port),
       .port_req(req.req),
       .pass_req(pass_req),
       .work_req(work_req),
@@ -280,6 +290,7 @@ module fl2_bank
   logic pipe_data_en;
   logic pipe_data_we;
   logic [ROW_W-1:0] pipe_data_row;
+  logic [ROW_W-1:0] pipe_data_write_row;
   word_mask_t pipe_data_word_mask;
   line_data_t pipe_data_wdata;
   logic p1_lost;
@@ -322,6 +333,7 @@ module fl2_bank
       .data_en(pipe_data_en),
       .data_we(pipe_data_we),
       .data_row(pipe_data_row),
+      .data_write_row(pipe_data_write_row),
       .data_word_mask(pipe_data_word_mask),
       .data_wdata(pipe_data_wdata),
       .mshr_free_idx(mshr_free_idx),
@@ -475,6 +487,7 @@ module fl2_bank
       .stage_write_data(stage_write_data),
       .stage_write_error(stage_write_error),
       .free_count(mshr_free),
+      .free_over(mshr_free_over),
       .free_idx(mshr_free_idx),
       .busy_idx(mshr_busy_idx),
       .staging_idle(staging_idle),
@@ -583,19 +596,22 @@ module fl2_bank
 
   // Internal pool. Work may hold at most INTERNAL_MSHRS MSHRs and half of the write-back
   // entries, counting the work operations in P1 and P2. A work MSHR that has no entry yet
-  // is counted as if it had one, because its clean step may still need it.
+  // is counted as if it had one, because its clean step may still need it. The counts of
+  // held MSHRs and entries come from registers and are compared for each number of work
+  // operations in flight, so P1 only picks one of the results.
   logic [NUM_MSHRS-1:0] work_mshr_wb;
   logic work_p1;
   logic [MSHR_COUNT_W:0] work_mshr_count;
   logic [WB_COUNT_W+1:0] work_wb_count;
   logic [1:0] work_in_flight;
+  logic [2:0] room_with;
 
   assign work_p1 = p1_valid && p1_op.pass == PASS_WORK;
   assign work_in_flight = 2'(work_p1) + 2'(p2_walk || refetch_p2);
 
   always_comb begin
-    work_mshr_count = (MSHR_COUNT_W + 1)'(work_in_flight);
-    work_wb_count   = (WB_COUNT_W + 2)'(work_in_flight);
+    work_mshr_count = '0;
+    work_wb_count   = '0;
     for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
       work_mshr_count += (MSHR_COUNT_W + 1)'(work_mshrs[m]);
       work_wb_count += (WB_COUNT_W + 2)'(work_mshrs[m] && !work_mshr_wb[m]);
@@ -603,10 +619,14 @@ module fl2_bank
     for (int unsigned e = 0; e < WB_ENTRIES; e++) begin
       work_wb_count += (WB_COUNT_W + 2)'(work_wb[e]);
     end
+    for (int unsigned k = 0; k < 3; k++) begin
+      room_with[k] = work_mshr_count + (MSHR_COUNT_W + 1)'(k)
+          < (MSHR_COUNT_W + 1)'(INTERNAL_MSHRS)
+          && work_wb_count + (WB_COUNT_W + 2)'(k) < (WB_COUNT_W + 2)'(WB_ENTRIES / 2);
+    end
   end
 
-  assign walk_room = work_mshr_count < (MSHR_COUNT_W + 1)'(INTERNAL_MSHRS)
-      && work_wb_count < (WB_COUNT_W + 2)'(WB_ENTRIES / 2);
+  assign walk_room = room_with[work_in_flight];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -741,6 +761,7 @@ module fl2_bank
       .pipe_en(pipe_data_en),
       .pipe_we(pipe_data_we),
       .pipe_row(pipe_data_row),
+      .pipe_write_row(pipe_data_write_row),
       .pipe_word_mask(pipe_data_word_mask),
       .pipe_wdata(pipe_data_wdata),
       .data_en(arr.data_en),
