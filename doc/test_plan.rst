@@ -55,7 +55,8 @@ Tests
        ``dv/tests/reconfig``, and the ``case_`` tests
    * - Performance
      - ``test_hit_latency``, ``test_hit_bandwidth``, ``test_stream_miss``,
-       ``test_commit_stall``, ``test_retire_traffic``
+       ``test_commit_stall``, ``test_commit_stall_same_traffic``,
+       ``test_retire_traffic``, ``test_retire_write_priority``
    * - Bank unit
      - directed tests in ``dv/unit/bank/Makefile`` and the random tests
        ``random``, ``random_narrow``, ``random_private``, ``random_reset``
@@ -428,7 +429,9 @@ Commit, retirement and maintenance
        ``fl2_bank_cov.cover_walk_retire``,
        ``fl2_bank_decide_cov.cover_walk_snoops``
    * - Walker meets a held line or runs out of room
-     - ``test_walker_fill``, ``test_walker_cleanunique``, ``bank:retire_fill``
+     - ``test_walker_fill``, ``test_walker_late_fill``,
+       ``test_walker_busy_line``, ``test_walker_cleanunique``,
+       ``bank:retire_fill``
      - ``fl2_bank_decide_cov.cover_walk_revisit``,
        ``fl2_bank_cov.cover_walk_no_room``
    * - Commit while a retirement runs
