@@ -268,6 +268,7 @@
   `include "test_hit_bandwidth.svh"
   `include "test_clean_shared_unique.svh"
   `include "test_reserved_set_wait.svh"
+  `include "test_cr_with_eviction.svh"
 
   // Dispatch, one process per test
   `FL2_TEST(test_reset_mid_traffic)
@@ -288,3 +289,4 @@
   `FL2_TEST(test_hit_bandwidth)
   `FL2_TEST(test_clean_shared_unique)
   `FL2_TEST(test_reserved_set_wait)
+  `FL2_TEST(test_cr_with_eviction)
