@@ -300,6 +300,11 @@
         pool_wide(24);
         pool_conflict(NUM_BANKS, NUM_WAYS + 2);
         gen_requests = 150;
+
+        // Two lines fail every memory read, because at 8% a run of about 60 reads on the
+        // small build can draw no error at all
+        u_mem.add_read_error_line(addr_line(gen_lines[0]));
+        u_mem.add_read_error_line(addr_line(gen_lines[gen_lines.size() - 1]));
       end
 
       // Use case 1: loads, stores, upgrades and evictions from every core
@@ -403,6 +408,7 @@
     if (name == "rand_memory_errors") begin
       tb_check(u_mem.read_error_count > 0, "no memory read error was injected");
       u_mem.set_error_rate(0, 0);
+      u_mem.clear_error_lines();
     end
   endtask
 
