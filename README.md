@@ -156,16 +156,40 @@ lines and branches left uncovered, and the exclusions with their reasons, are li
 
 ## Soak result
 
-`make soak` was last run before the directory kept a core as owner when it keeps
-UniqueClean after a CleanShared snoop. It was stopped after seeds 1
-to 7 of every test (323 of the 920 runs) because the machine it shared was overloaded, so
-seeds 8 to 20 have not been run. Every failure was that one directory fault, which
-`test_clean_shared_unique` reproduces: `rand_clean_shared` failed on every seed of both
-builds, `uc1_all_types` on six large and three small seeds, and `uc1_stress` on large seeds
-2, 3, 5, 6 and 7 and small seeds 5, 6 and 7. The other 20 tests passed every seed that ran
-on both builds. After the directory fix (commit `4e9f108`), those eight `uc1_stress` seeds
-were run again and passed, and `rand_clean_shared` and `uc1_all_types` pass on the seeds of
-their lists. `make soak` as a whole has not been run since.
+`make soak` was run to the end on commit `55c540d`, seeds 1 to 20 of the 23 random and use
+case 1 tests on the large and small builds, 920 runs in all. 916 passed and 4 failed. The run
+took 67 minutes at three jobs on a shared 8-core machine at a load of about 20. The large
+build's runs started while the small testbench was still being built, so the run was stopped
+once after 136 runs and continued on both builds with `SOAK_RESUME=1`.
+
+| test | build | failing seeds | first symptom |
+|---|---|---|---|
+| `uc1_hot` | small | 3 | `sva_inclusion` of the bound checker `fl2_coherence_sva` at cycle 1203, core 0 may hold the watched line 000441c0 without its holder bit |
+| `uc1_hot` | large | 17 | the same assertion at cycle 2931, for core 1 and line 00044300 |
+| `rand_memory_errors` | small | 2 and 18 | the test's own check that a memory read error was injected, because none of the 58 (seed 2) and 56 (seed 18) memory reads drew an error at the 8% rate |
+
+The two `uc1_hot` failures are a fault of the bound checker, not of the block. In both, a
+core that holds the watched line UniqueDirty answers a ReadShared snoop by keeping it
+SharedDirty and writes it back at once, so its CR and its WriteBack are taken on the same
+edge. The checker applies the CR and drops the WriteBack, and still counts the core as a
+holder after the bank has cleared its holder bit. With the two updates the other way round,
+seeds 1 to 20 of `uc1_hot` on the small build pass. `test_cr_with_eviction` puts a CR and an
+eviction of the watched line on one edge, and it fails with the same assertion on the
+checker as it was before commit `e0c6501`, which takes the eviction ahead of the CR. It and
+the two `uc1_hot` seeds have not been run on the changed checker yet, so they stay in
+`dv/known_issues.txt` until they have.
+
+The `rand_memory_errors` failures were in the test. The small build makes about 60 memory
+reads in a run, and at 8% some seeds draw no error at all. The test now also makes two of its
+lines fail every memory read.
+
+The failing seeds were run again on commit `c4098a0` with the changed tests, on the small
+build only. Seeds 1 to 20 of `rand_memory_errors` pass, with 3 to 20 read errors each.
+`uc1_hot` seed 3 still fails there with the same assertion, because that commit does not
+have the checker change. The large build was not run again.
+
+The directed, array error, reconfiguration and case tests, the `large_nobackdoor` build and
+seeds above 20 are not part of `make soak` and were not run by it.
 
 ## Formal proofs
 
