@@ -7,7 +7,9 @@ ROOT := $(abspath $(CURDIR)/..)
 BUILD_DIR ?= $(ROOT)/build/tb
 BUILDS := large small large_nobackdoor
 JOBS ?= 2
-TIMEOUT ?= 300
+# Wall-clock limit of one test run. It only catches a hung simulator, because each test
+# has its own cycle watchdog, so it leaves room for a loaded machine.
+TIMEOUT ?= 900
 ONLY ?=
 
 # The C++ is compiled without optimisation: the tests simulate for about a minute in all,
