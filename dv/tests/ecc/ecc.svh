@@ -483,6 +483,93 @@
     commit_all_ways();
   endtask
 
+  // Clean line that no L1 holds. The reader gives its copy back with Evict, so the
+  // directory forgets it too.
+  task automatic ecc_clean_unheld(input int core, input addr_t addr);
+    directed_load(core, addr);
+    l1_evict(core, addr);
+  endtask
+
+  // One bit of a random word, data or check
+  task automatic single_plant(input addr_t addr, input int way, output int unsigned word);
+    @(negedge clk);
+    word = random_range(0, WORDS_PER_LINE - 1);
+    ecc_flip_data(addr, way, word, random_range(0, ECC_WORD_CODE_W - 1));
+    tb_check(ecc_word_class(ecc_word_syndrome(ecc_read_data(addr, way), word)) == ECC_SINGLE,
+             $sformatf("back door: word %0d of %08h does not hold a single-bit error", word,
+                       addr));
+  endtask
+
+  // Whether a word of a line still fails where it was planted
+  function automatic bit ecc_word_failing(addr_t addr, int way, int unsigned word);
+    tag_entry_t entry;
+    int found_way;
+    if (!l2_lookup(addr, entry, found_way) || found_way != way) return 1'b0;
+    return ecc_word_syndrome(ecc_read_data(addr, way), word) != '0;
+  endfunction
+
+  // Set when every request was taken by the block before any of them finished
+  task automatic ecc_overlap(input fl2_tb_req reqs[$], input string what, output bit overlapped);
+    bit all_taken;
+    longint unsigned start;
+    overlapped = 1'b0;
+    start = tb_cycle;
+    while (tb_cycle - start < 4000) begin
+      all_taken = 1'b1;
+      foreach (reqs[i]) begin
+        if (reqs[i].done) return;
+        if (!reqs[i].accepted) all_taken = 1'b0;
+      end
+      if (all_taken) begin
+        overlapped = 1'b1;
+        return;
+      end
+      @(posedge clk);
+    end
+    tb_error($sformatf("%s: requests not taken after 4000 cycles", what));
+  endtask
+
+  // A clean line never goes on the lost-line list and is never reported as a dirty loss
+  task automatic ecc_expect_nothing_lost(input string what);
+    logic [31:0] status;
+    logic [31:0] info;
+    reg_expect(ECC_LOST_STATUS, 32'h0, '1, {what, ", LOST_STATUS"});
+    reg_read(ECC_ERR_STATUS, status);
+    reg_read(ECC_ERR_INFO, info);
+    if (status[0]) begin
+      tb_check(info[2:0] == 3'(CLASS_DOUBLE_CLEAN) || info[2:0] == 3'(CLASS_CORRECTED),
+               $sformatf("%s: ERR_INFO %08h logs class %0d for a clean line", what, info,
+                         info[2:0]));
+    end
+    reg_read(ECC_IRQ_STATUS, status);
+    tb_check(!status[IRQ_FATAL], $sformatf("%s: IRQ_STATUS %08h has the fatal bit", what,
+                                           status));
+  endtask
+
+  // Set/way maintenance on one entry, polled to its end
+  localparam logic [APB_ADDR_W-1:0] ECC_MAINT_CMD = 12'h060;
+  localparam logic [APB_ADDR_W-1:0] ECC_MAINT_SETWAY = 12'h064;
+  localparam logic [APB_ADDR_W-1:0] ECC_MAINT_STATUS = 12'h070;
+
+  task automatic ecc_maint_setway(input logic [1:0] op, input addr_t addr, input int way,
+                                  input string what, output logic [31:0] status);
+    longint unsigned start;
+    u_apb.write(ECC_MAINT_STATUS, 32'hE);
+    u_apb.write(ECC_MAINT_SETWAY, {14'd0, 2'(addr_bank(addr)), 1'b0, 7'(addr_set(addr)), 4'd0,
+                                   4'(way)});
+    u_apb.write(ECC_MAINT_CMD, {30'd0, op});
+    start = tb_cycle;
+    do begin
+      ecc_wait_idle(8);
+      reg_read(ECC_MAINT_STATUS, status);
+      if (tb_cycle - start > 20000) begin
+        tb_error($sformatf("%s: MAINT_STATUS %08h, not done after 20000 cycles", what, status));
+        return;
+      end
+    end while (status[2:1] == 2'b00);
+    ecc_wait_idle(1);
+  endtask
+
   `include "test_ecc_single_data.svh"
   `include "test_ecc_single_tag.svh"
   `include "test_stuck_tag_bit.svh"
@@ -502,6 +589,12 @@
   `include "test_maint_double_dirty.svh"
   `include "test_unsupported_status.svh"
   `include "test_regs_access.svh"
+  `include "test_scrub_double_clean.svh"
+  `include "test_refetch_mem_error.svh"
+  `include "test_refetch_race.svh"
+  `include "test_clean_double_evict.svh"
+  `include "test_clean_double_walk.svh"
+  `include "test_ecc_random_flips.svh"
 
   // Dispatch, one process per test
   `FL2_TEST(test_ecc_single_data)
@@ -523,3 +616,9 @@
   `FL2_TEST(test_maint_double_dirty)
   `FL2_TEST(test_unsupported_status)
   `FL2_TEST(test_regs_access)
+  `FL2_TEST(test_scrub_double_clean)
+  `FL2_TEST(test_refetch_mem_error)
+  `FL2_TEST(test_refetch_race)
+  `FL2_TEST(test_clean_double_evict)
+  `FL2_TEST(test_clean_double_walk)
+  `FL2_TEST(test_ecc_random_flips)

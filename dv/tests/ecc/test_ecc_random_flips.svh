@@ -1,0 +1,194 @@
+// Single and double-bit data errors planted between phases of use case 1 traffic
+
+  // A resident line whose outcome the shadow memory can predict: no L1 holds it dirty,
+  // every byte has a known value and nothing is pending. It is L2-dirty exactly when
+  // memory differs from that value.
+  function automatic bit flips_candidate(addr_t addr, output int way, output bit dirty);
+    line_addr_t line;
+    tag_entry_t entry;
+    line = addr_line(addr);
+    way = -1;
+    dirty = 1'b0;
+    if (!shadow.known(line) || shadow.pending(line) || shadow.defined[line] != '1) return 1'b0;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (l1[c].get_state(line) inside {L1_UD, L1_SD}) return 1'b0;
+    end
+    if (!l2_lookup(addr, entry, way)) return 1'b0;
+    dirty = u_mem.read_line(line) != shadow.value[line];
+    if (entry.dirty != dirty) begin
+      tb_error($sformatf("line %08h is %0s in the L2 but memory %0s its latest value", addr,
+                         entry.dirty ? "dirty" : "clean", dirty ? "lacks" : "holds"));
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit flips_unheld(addr_t addr);
+    for (int c = 0; c < NUM_CORES; c++) if (l1_state(c, addr) != L1_I) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // A failed L2-dirty line answers every read SLVERR until a clean loses it and software
+  // clears its lost-line entry
+  task automatic flips_dirty_double(input addr_t addr, input int way, input int unsigned word,
+                                    input string what);
+    fl2_tb_req req;
+    int found_way;
+    int unsigned writes_before;
+    tag_entry_t entry;
+    set_allow_errors(1'b1);
+    ecc_expect_slverr(l1_request(random_range(0, NUM_CORES - 1), REQ_LOAD, addr),
+                      {what, ", ReadShared"});
+    req = l1_request(random_range(0, NUM_CORES - 1), REQ_READ_NOSNOOP, addr + 8 * word);
+    req.len = 8'd0;
+    req.size = 3'd3;
+    ecc_expect_slverr(req, {what, ", ReadNoSnoop of the word"});
+    wait_quiet();
+    set_allow_errors(1'b0);
+    tb_check(l2_lookup(addr, entry, found_way) && found_way == way && entry.dirty, $sformatf(
+             "%s: the line did not stay valid and dirty in way %0d", what, way));
+    scenario_hit("dirty double-bit line answered SLVERR");
+
+    writes_before = mem_writes(addr);
+    shadow.reload(addr_line(addr), u_mem.read_line(addr_line(addr)));
+    ecc_expect_okay(l1_request(random_range(0, NUM_CORES - 1), REQ_CLEAN_INVALID, addr),
+                    {what, ", CleanInvalid"});
+    wait_quiet();
+    tb_check(mem_writes(addr) == writes_before, $sformatf(
+             "%s: the failed line was written to memory", what));
+    lost_expect(addr, 1'b1, what);
+    lost_clear(addr, what);
+  endtask
+
+  task automatic test_ecc_random_flips();
+    localparam int unsigned PHASES = 6;
+    localparam int unsigned PLANTS = 6;
+    addr_t planted[$];
+    int planted_way[$];
+    int unsigned planted_word[$];
+    bit planted_double[$];
+    int unsigned planted_reads[$];
+    int unsigned picks[$];
+    int way;
+    int unsigned word;
+    bit dirty;
+    bit two_bits;
+    bit unheld;
+    int unsigned plants;
+    int unsigned corrected;
+    int unsigned reads_before;
+    int unsigned uncorrectable;
+    logic [31:0] count;
+    fl2_tb_req req;
+    string what;
+
+    @(posedge clk);
+    ecc_start();
+    gen_clear();
+    uc1_mix();
+    gen_pause_check = 1'b0;
+    gen_weight[REQ_READ_NOSNOOP] = 3;
+    gen_weight[REQ_WRITE_NOSNOOP] = 3;
+    gen_requests = 50;
+    set_backpressure(1);
+    set_early_decisions(-1, 30);
+    pool_hot();
+    pool_conflict(NUM_BANKS, NUM_WAYS + 2);
+    corrected = 0;
+    uncorrectable = 0;
+
+    for (int phase = 0; phase < PHASES; phase++) begin
+      run_generators();
+      wait_quiet();
+
+      // Plants the traffic left alone are read once, so every one is decoded
+      foreach (planted[i]) begin
+        if (!ecc_word_failing(planted[i], planted_way[i], planted_word[i])) begin
+          if (planted_double[i] && l2_way(planted[i]) == planted_way[i] &&
+              mem_reads(planted[i]) > planted_reads[i]) begin
+            scenario_hit("clean double-bit line refetched");
+          end
+          continue;
+        end
+        what = $sformatf("phase %0d: line %08h way %0d word %0d, %0s error left by the traffic",
+                         phase, planted[i], planted_way[i], planted_word[i],
+                         planted_double[i] ? "double-bit" : "single-bit");
+        reads_before = mem_reads(planted[i]);
+        unheld = flips_unheld(planted[i]);
+        ecc_read_nosnoop(random_range(0, NUM_CORES - 1), planted[i] + 8 * planted_word[i], 8'd0,
+                         3'd3, what);
+        wait_quiet();
+        tb_check(!ecc_word_failing(planted[i], planted_way[i], planted_word[i]), $sformatf(
+                 "%s: still failing after a read", what));
+
+        // An L1 owner may supply the line instead, so only a line nobody holds must refetch
+        if (planted_double[i] && unheld) begin
+          tb_check(mem_reads(planted[i]) > reads_before, $sformatf("%s: no refetch", what));
+          scenario_hit("clean double-bit line refetched");
+        end
+      end
+      reg_read(ECC_ERR_CORRECTED, count);
+      corrected += count;
+      reg_read(ECC_ERR_UNCORRECTABLE, count);
+      uncorrectable += count;
+      errlog_clear();
+      if (phase == PHASES - 1) break;
+
+      // Memory made current for two lines, so clean lines are always among the candidates
+      for (int i = 0; i < 2; i++) begin
+        l1_clean_shared(random_range(0, NUM_CORES - 1),
+                        gen_lines[random_range(0, gen_lines.size() - 1)]);
+      end
+      wait_quiet();
+
+      // Single and double-bit errors in clean and L2-dirty lines
+      planted.delete();
+      planted_way.delete();
+      planted_word.delete();
+      planted_double.delete();
+      planted_reads.delete();
+      ecc_pick(gen_lines.size(), gen_lines.size(), picks);
+      plants = 0;
+      foreach (picks[i]) begin
+        if (plants == PLANTS) break;
+        if (!flips_candidate(gen_lines[picks[i]], way, dirty)) continue;
+        two_bits = chance(60);
+        if (dirty && two_bits && !flips_unheld(gen_lines[picks[i]])) two_bits = 1'b0;
+        what = $sformatf("phase %0d: %0s line %08h way %0d", phase, dirty ? "L2-dirty" : "clean",
+                         gen_lines[picks[i]], way);
+        if (two_bits) double_plant(gen_lines[picks[i]], way, plants, word);
+        else single_plant(gen_lines[picks[i]], way, word);
+        what = $sformatf("%s word %0d, %0s error", what, word,
+                         two_bits ? "double-bit" : "single-bit");
+        $display("%s", what);
+        plants++;
+        if (dirty && two_bits) begin
+          flips_dirty_double(gen_lines[picks[i]], way, word, what);
+          continue;
+        end
+        planted.push_back(gen_lines[picks[i]]);
+        planted_way.push_back(way);
+        planted_word.push_back(word);
+        planted_double.push_back(two_bits);
+        planted_reads.push_back(mem_reads(gen_lines[picks[i]]));
+        scenario_hit(dirty ? "L2-dirty line with a single-bit error" :
+                     two_bits ? "clean line with a double-bit error" :
+                     "clean line with a single-bit error");
+      end
+      wait_quiet();
+      reg_read(ECC_ERR_CORRECTED, count);
+      corrected += count;
+      reg_read(ECC_ERR_UNCORRECTABLE, count);
+      uncorrectable += count;
+      errlog_clear();
+    end
+
+    $display("random flips: %0d corrected and %0d uncorrectable errors logged", corrected,
+             uncorrectable);
+    tb_check(corrected > 0, "no single-bit error was logged");
+    scenario_require("clean line with a double-bit error", 2);
+    scenario_require("clean double-bit line refetched", 1);
+    scenario_require("clean line with a single-bit error", 1);
+    scenario_require("dirty double-bit line answered SLVERR", 1);
+    check_l2_contents("after the last phase");
+  endtask

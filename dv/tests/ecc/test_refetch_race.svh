@@ -1,0 +1,128 @@
+// Refetch of a clean line racing requests of other cores to the same line
+
+  task automatic test_refetch_race();
+    localparam int unsigned ROUNDS = 12;
+    addr_t line;
+    int way;
+    int found_way;
+    int unsigned word;
+    int unsigned kind;
+    int reader;
+    int other;
+    int unsigned reads_before;
+    int unsigned writes_before;
+    longint unsigned met_before;
+    bit overlapped;
+    fl2_tb_req reqs[$];
+    fl2_tb_req req;
+    tag_entry_t entry;
+    string what;
+
+    @(posedge clk);
+    ecc_start();
+    set_backpressure(1);
+    set_shapes(-1, 40, 12);
+    foreach (l1[c]) l1[c].snoop_data_pct = 0;
+
+    for (int round = 0; round < ROUNDS; round++) begin
+      kind = round % 4;
+      reader = round % NUM_CORES;
+      other = (round + 1) % NUM_CORES;
+      line = set_line(round, 20 + round / NUM_BANKS, 32'h3_3000 + round);
+
+      // Kinds: 0 reads only, 1 ReadUnique, 2 CleanUnique from a sharer, 3 WriteBack from
+      // an L1 that wrote the line after a ReadUnique, so the L2 copy stayed clean
+      case (kind)
+        0, 1: ecc_clean_unheld(other, line);
+        2: directed_load(other, line);
+        default: l1_store_word(other, line + 8 * random_range(0, WORDS_PER_LINE - 1), {
+          $urandom, $urandom});
+      endcase
+      wait_quiet();
+      way = ecc_resident(line, 1'b0, "clean");
+      if (way < 0) continue;
+      errlog_clear();
+      double_plant(line, way, round, word);
+      reads_before = mem_reads(line);
+      writes_before = mem_writes(line);
+      met_before = shadow.events.exists("snoop met own WriteBack or WriteClean") ?
+          shadow.events["snoop met own WriteBack or WriteClean"] : 0;
+      reqs.delete();
+
+      case (kind)
+        0: begin
+          what = "reads merging";
+          for (int c = 0; c < NUM_CORES && c < 3; c++) begin
+            if (c % 2 == 0) begin
+              reqs.push_back(l1_request(c, REQ_LOAD, line));
+            end else begin
+              req = l1_request(c, REQ_READ_NOSNOOP, line);
+              req.len = 8'd3;
+              req.size = 3'd4;
+              reqs.push_back(req);
+            end
+          end
+        end
+        1: begin
+          what = "ReadShared against ReadUnique";
+          reqs.push_back(l1_request(reader, REQ_LOAD, line));
+          wait_cycles(random_range(0, 3));
+          reqs.push_back(l1_request(other, REQ_STORE, line, random_line(), '1));
+        end
+        2: begin
+          what = "ReadShared against CleanUnique";
+          reqs.push_back(l1_request(reader, REQ_LOAD, line));
+          wait_cycles(random_range(0, 3));
+          reqs.push_back(l1_request(other, REQ_UPGRADE, line));
+        end
+        default: begin
+          what = "ReadShared against WriteBack";
+          reqs.push_back(l1_request(reader, REQ_LOAD, line));
+          wait_cycles(random_range(0, 4));
+          reqs.push_back(l1_request(other, REQ_EVICT, line));
+        end
+      endcase
+      what = $sformatf("round %0d: %s, clean line %08h way %0d word %0d", round, what, line,
+                       way, word);
+      $display("%s", what);
+
+      // The race must happen: every request taken before the first one finished
+      ecc_overlap(reqs, what, overlapped);
+      directed_wait_all(reqs, 10000, what);
+      foreach (reqs[i]) tb_check(!reqs[i].error, $sformatf("%s: request %0d answered SLVERR",
+                                                           what, i));
+      if (overlapped) scenario_hit($sformatf("kind %0d raced", kind));
+      else $display("%s: one request finished before the other was taken", what);
+      wait_quiet();
+
+      // Refetched from memory where the L2 copy had to be read, and never written
+      $display("%s: %0d memory reads of the line", what, mem_reads(line) - reads_before);
+      if (kind != 3) begin
+        tb_check(mem_reads(line) == reads_before + 1, $sformatf(
+                 "%s: %0d memory reads of the line, one refetch expected", what,
+                 mem_reads(line) - reads_before));
+      end else if (shadow.events.exists("snoop met own WriteBack or WriteClean") &&
+                   shadow.events["snoop met own WriteBack or WriteClean"] > met_before) begin
+        scenario_hit("snoop met the WriteBack racing a refetch");
+      end
+      tb_check(mem_writes(line) == writes_before, $sformatf("%s: the line was written to memory",
+                                                            what));
+      ecc_expect_nothing_lost(what);
+      if (l2_lookup(line, entry, found_way)) begin
+        tb_check(ecc_word_syndrome(ecc_read_data(line, found_way), word) == '0 ||
+                 found_way != way, $sformatf("%s: the failed word is still in the array", what));
+      end
+
+      // Logged once, without an interrupt
+      errlog_expect_count(ECC_ERR_UNCORRECTABLE, kind == 3 ? 0 : 1, 1, what);
+      reg_expect(ECC_IRQ_STATUS, 32'h0, 32'h7, {what, ", IRQ_STATUS"});
+
+      // A later reader sees the last write
+      ecc_load((other + 1) % NUM_CORES, line, {what, ", ReadShared afterwards"});
+      wait_quiet();
+      errlog_clear();
+    end
+
+    for (int k = 0; k < 4; k++) scenario_require($sformatf("kind %0d raced", k), 1);
+    scenario_require("snoop met the WriteBack racing a refetch", 1);
+  endtask
