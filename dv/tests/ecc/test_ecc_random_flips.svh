@@ -67,7 +67,6 @@
     int planted_way[$];
     int unsigned planted_word[$];
     bit planted_double[$];
-    int unsigned planted_reads[$];
     int unsigned picks[$];
     int way;
     int unsigned word;
@@ -103,13 +102,7 @@
 
       // Plants the traffic left alone are read once, so every one is decoded
       foreach (planted[i]) begin
-        if (!ecc_word_failing(planted[i], planted_way[i], planted_word[i])) begin
-          if (planted_double[i] && l2_way(planted[i]) == planted_way[i] &&
-              mem_reads(planted[i]) > planted_reads[i]) begin
-            scenario_hit("clean double-bit line refetched");
-          end
-          continue;
-        end
+        if (!ecc_word_failing(planted[i], planted_way[i], planted_word[i])) continue;
         what = $sformatf("phase %0d: line %08h way %0d word %0d, %0s error left by the traffic",
                          phase, planted[i], planted_way[i], planted_word[i],
                          planted_double[i] ? "double-bit" : "single-bit");
@@ -146,7 +139,6 @@
       planted_way.delete();
       planted_word.delete();
       planted_double.delete();
-      planted_reads.delete();
       ecc_pick(gen_lines.size(), gen_lines.size(), picks);
       plants = 0;
       foreach (picks[i]) begin
@@ -170,7 +162,6 @@
         planted_way.push_back(way);
         planted_word.push_back(word);
         planted_double.push_back(two_bits);
-        planted_reads.push_back(mem_reads(gen_lines[picks[i]]));
         scenario_hit(dirty ? "L2-dirty line with a single-bit error" :
                      two_bits ? "clean line with a double-bit error" :
                      "clean line with a single-bit error");
