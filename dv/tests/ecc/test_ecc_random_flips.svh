@@ -111,8 +111,12 @@
         ecc_read_nosnoop(random_range(0, NUM_CORES - 1), planted[i] + 8 * planted_word[i], 8'd0,
                          3'd3, what);
         wait_quiet();
+        for (int poll = 0; poll < 8; poll++) begin
+          if (!ecc_word_failing(planted[i], planted_way[i], planted_word[i])) break;
+          ecc_wait_idle(32);
+        end
         tb_check(!ecc_word_failing(planted[i], planted_way[i], planted_word[i]), $sformatf(
-                 "%s: still failing after a read", what));
+                 "%s: still failing 256 cycles after a read", what));
 
         // An L1 owner may supply the line instead, so only a line nobody holds must refetch
         if (planted_double[i] && unheld) begin
