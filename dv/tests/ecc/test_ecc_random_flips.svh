@@ -23,6 +23,34 @@
     return 1'b1;
   endfunction
 
+  // Memory reads of lines that are valid in the L2 when the read goes out are refetches.
+  // The tag array is looked up between edges, after the handshake.
+  bit flips_watch = 1'b0;
+  line_addr_t flips_reads[$];
+  int unsigned flips_refetches[line_addr_t];
+
+  always @(posedge clk) begin
+    if (rst_n && flips_watch && mem_arvalid && mem_arready) begin
+      flips_reads.push_back(addr_line(mem_araddr));
+    end
+  end
+
+  always @(negedge clk) begin
+    tag_entry_t entry;
+    int way;
+    while (flips_reads.size() > 0) begin
+      if (l2_lookup(line_base(flips_reads[0]), entry, way)) begin
+        if (!flips_refetches.exists(flips_reads[0])) flips_refetches[flips_reads[0]] = 0;
+        flips_refetches[flips_reads[0]]++;
+      end
+      void'(flips_reads.pop_front());
+    end
+  end
+
+  function automatic int unsigned flips_refetch_count(addr_t addr);
+    return flips_refetches.exists(addr_line(addr)) ? flips_refetches[addr_line(addr)] : 0;
+  endfunction
+
   function automatic bit flips_unheld(addr_t addr);
     for (int c = 0; c < NUM_CORES; c++) if (l1_state(c, addr) != L1_I) return 1'b0;
     return 1'b1;
@@ -67,6 +95,7 @@
     int planted_way[$];
     int unsigned planted_word[$];
     bit planted_double[$];
+    int unsigned planted_refetches[$];
     int unsigned picks[$];
     int way;
     int unsigned word;
@@ -95,6 +124,7 @@
     pool_conflict(NUM_BANKS, NUM_WAYS + 2);
     corrected = 0;
     uncorrectable = 0;
+    flips_watch = 1'b1;
 
     for (int phase = 0; phase < PHASES; phase++) begin
       run_generators();
@@ -121,6 +151,11 @@
         // An L1 owner may supply the line instead, so only a line nobody holds must refetch
         if (planted_double[i] && unheld) begin
           tb_check(mem_reads(planted[i]) > reads_before, $sformatf("%s: no refetch", what));
+          scenario_hit("clean double-bit line refetched by a directed read");
+        end
+      end
+      foreach (planted[i]) begin
+        if (planted_double[i] && flips_refetch_count(planted[i]) > planted_refetches[i]) begin
           scenario_hit("clean double-bit line refetched");
         end
       end
@@ -143,6 +178,7 @@
       planted_way.delete();
       planted_word.delete();
       planted_double.delete();
+      planted_refetches.delete();
       ecc_pick(gen_lines.size(), gen_lines.size(), picks);
       plants = 0;
       foreach (picks[i]) begin
@@ -166,6 +202,7 @@
         planted_way.push_back(way);
         planted_word.push_back(word);
         planted_double.push_back(two_bits);
+        planted_refetches.push_back(flips_refetch_count(gen_lines[picks[i]]));
         scenario_hit(dirty ? "L2-dirty line with a single-bit error" :
                      two_bits ? "clean line with a double-bit error" :
                      "clean line with a single-bit error");

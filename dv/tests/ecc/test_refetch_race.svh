@@ -1,7 +1,20 @@
 // Refetch of a clean line racing requests of other cores to the same line
 
+  // Cycle of the last beat of the latest memory read of each line
+  line_addr_t race_read_line[logic [MEM_ID_W-1:0]];
+  longint unsigned race_read_end[line_addr_t];
+
+  always @(posedge clk) begin
+    if (rst_n && mem_arvalid && mem_arready) race_read_line[mem_arid] = addr_line(mem_araddr);
+    if (rst_n && mem_rvalid && mem_rready && mem_rlast && race_read_line.exists(mem_rid)) begin
+      race_read_end[race_read_line[mem_rid]] = tb_cycle;
+    end
+  end
+
   task automatic test_refetch_race();
-    localparam int unsigned ROUNDS = 12;
+    localparam int unsigned ROUNDS = 15;
+    localparam int unsigned KINDS = 5;
+    localparam int unsigned INTERVAL = 16;
     addr_t line;
     int way;
     int found_way;
@@ -13,6 +26,8 @@
     int unsigned writes_before;
     longint unsigned met_before;
     bit overlapped;
+    longint unsigned start;
+    longint unsigned write_taken;
     fl2_tb_req reqs[$];
     fl2_tb_req req;
     tag_entry_t entry;
@@ -25,13 +40,14 @@
     foreach (l1[c]) l1[c].snoop_data_pct = 0;
 
     for (int round = 0; round < ROUNDS; round++) begin
-      kind = round % 4;
+      kind = round % KINDS;
       reader = round % NUM_CORES;
       other = (round + 1) % NUM_CORES;
       line = set_line(round, 20 + round / NUM_BANKS, 32'h3_3000 + round);
 
       // Kinds: 0 reads only, 1 ReadUnique, 2 CleanUnique from a sharer, 3 WriteBack from
-      // an L1 that wrote the line after a ReadUnique, so the L2 copy stayed clean
+      // an L1 that wrote the line after a ReadUnique, so the L2 copy stayed clean, and 4
+      // the same WriteBack sent once the scrubber's refetch is on the memory port
       case (kind)
         0, 1: ecc_clean_unheld(other, line);
         2: directed_load(other, line);
@@ -75,11 +91,27 @@
           wait_cycles(random_range(0, 3));
           reqs.push_back(l1_request(other, REQ_UPGRADE, line));
         end
-        default: begin
+        3: begin
           what = "ReadShared against WriteBack";
           reqs.push_back(l1_request(reader, REQ_LOAD, line));
           wait_cycles(random_range(0, 4));
           reqs.push_back(l1_request(other, REQ_EVICT, line));
+        end
+        default: begin
+          what = "scrubber refetch against WriteBack and ReadShared";
+          u_apb.write(ECC_SCRUB_INTERVAL, INTERVAL);
+          u_apb.write(ECC_SCRUB_CTRL, 32'h1);
+          start = tb_cycle;
+          while (mem_reads(line) == reads_before &&
+                 tb_cycle - start < 2 * SETS_PER_BANK * NUM_WAYS * INTERVAL) begin
+            @(posedge clk);
+          end
+          tb_check(mem_reads(line) > reads_before, $sformatf(
+                   "round %0d: the scrubber did not refetch line %08h", round, line));
+          reqs.push_back(l1_request(other, REQ_EVICT, line));
+          reqs.push_back(l1_request(reader, REQ_LOAD, line));
+          u_apb.write(ECC_SCRUB_CTRL, 32'h0);
+          foreach (l1[c]) l1[c].progress();
         end
       endcase
       what = $sformatf("round %0d: %s, clean line %08h way %0d word %0d", round, what, line,
@@ -87,6 +119,8 @@
       $display("%s", what);
 
       // The race must happen: every request taken before the first one finished
+      while (!reqs[0].accepted && !reqs[0].done) @(posedge clk);
+      write_taken = tb_cycle;
       ecc_overlap(reqs, what, overlapped);
       directed_wait_all(reqs, 10000, what);
       foreach (reqs[i]) tb_check(!reqs[i].error, $sformatf("%s: request %0d answered SLVERR",
@@ -104,6 +138,10 @@
       end else if (shadow.events.exists("snoop met own WriteBack or WriteClean") &&
                    shadow.events["snoop met own WriteBack or WriteClean"] > met_before) begin
         scenario_hit("snoop met the WriteBack racing a refetch");
+      end
+      if (kind == 4 && race_read_end.exists(addr_line(line)) &&
+          write_taken < race_read_end[addr_line(line)]) begin
+        scenario_hit("WriteBack taken while the refetch read was in flight");
       end
       tb_check(mem_writes(line) == writes_before, $sformatf("%s: the line was written to memory",
                                                             what));
@@ -123,6 +161,7 @@
       errlog_clear();
     end
 
-    for (int k = 0; k < 4; k++) scenario_require($sformatf("kind %0d raced", k), 1);
+    for (int k = 0; k < KINDS; k++) scenario_require($sformatf("kind %0d raced", k), 1);
     scenario_require("snoop met the WriteBack racing a refetch", 1);
+    scenario_require("WriteBack taken while the refetch read was in flight", 1);
   endtask
