@@ -103,7 +103,7 @@
           u_apb.write(ECC_SCRUB_CTRL, 32'h1);
           start = tb_cycle;
           while (mem_reads(line) == reads_before &&
-                 tb_cycle - start < 2 * SETS_PER_BANK * NUM_WAYS * INTERVAL) begin
+                 tb_cycle - start < SETS_PER_BANK * NUM_WAYS * INTERVAL + 1000) begin
             @(posedge clk);
           end
           tb_check(mem_reads(line) > reads_before, $sformatf(
