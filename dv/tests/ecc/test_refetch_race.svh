@@ -108,10 +108,12 @@
           end
           tb_check(mem_reads(line) > reads_before, $sformatf(
                    "round %0d: the scrubber did not refetch line %08h", round, line));
+
+          // The cores were idle through the wait, which the watchdog must not count
+          foreach (l1[c]) l1[c].progress();
           reqs.push_back(l1_request(other, REQ_EVICT, line));
           reqs.push_back(l1_request(reader, REQ_LOAD, line));
           u_apb.write(ECC_SCRUB_CTRL, 32'h0);
-          foreach (l1[c]) l1[c].progress();
         end
       endcase
       what = $sformatf("round %0d: %s, clean line %08h way %0d word %0d", round, what, line,
