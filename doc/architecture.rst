@@ -205,7 +205,8 @@ Bank pipeline
 snoop completions, second passes of partial writes) go first, and the ports
 are served round-robin behind them. A port request is granted only if an MSHR
 and a write-back entry are free for it, counting the requests already in P1
-and P2, and a partial write also needs the staging register. Work from the
+and P2, and a write whose strobes leave any byte of the line low also needs
+the staging register. Work from the
 way walker and then the scrubber is granted after the internal passes and
 ahead of the ports. Every operation then flows through four stages.
 
@@ -263,7 +264,11 @@ A completion pass takes its line from a copy of the staging register made in
 P2, so the staging register is free again a cycle earlier. A partial write
 (strobes that do not cover whole 64-bit words) takes an MSHR and two passes.
 The first reads the line and merges the new bytes into the staging register
-at P3, and the second writes the line back with fresh check bits.
+at P3, and the second writes the line back with fresh check bits. A write of
+whole words into a clean line that leaves some words out takes the same two
+passes. We need its read to find a failed word among those left out while the
+line is still clean and can be refetched. Into an L2-dirty line such a write
+goes straight to the array with a word mask.
 
 Tag errors
 ~~~~~~~~~~

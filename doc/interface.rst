@@ -1315,6 +1315,13 @@ The following rules decide the cases around a refetch.
   WriteClean whose strobes cover only part of a 64-bit word would have to
   merge with the failed data, so it is repeated inside the block until the
   refetch has ended and then merged as usual.
+* A write into a clean line whose strobes leave any byte of the line low
+  reads the line first, as a partial write does, even when it covers whole
+  64-bit words. A failed word that the write does not touch is then found
+  and refetched before the write makes the line L2-dirty, because memory
+  would be stale afterwards. For example, a WriteNoSnoop of words 0 to 3 and
+  5 to 7 into a clean line whose word 4 failed is held back, the line is
+  refetched, and the write is merged and answered OKAY.
 * A line that is L2-dirty when the refetch would start is not refetched,
   because memory is stale. Its failed word then gives the L2-dirty outcome.
 * The memory read of a refetch waits for the B of any write-back of the line

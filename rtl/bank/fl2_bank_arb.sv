@@ -5,7 +5,8 @@
 // while an older one on its set is in P1 or P2, and nothing starts behind an
 // operation that may write the data RAM in P2, so that write never meets a P1 read.
 // Port requests also need an MSHR and a write-back entry to be free for them, counting
-// the requests already in P1 and P2, and partial writes need the staging register.
+// the requests already in P1 and P2, and writes that leave any byte of the line unwritten
+// need the staging register.
 module fl2_bank_arb
   import fl2_pkg::*;
   import fl2_bank_pkg::*;
@@ -99,9 +100,9 @@ module fl2_bank_arb
   always_comb begin
     for (int unsigned p = 0; p < NUM_CORES; p++) begin
       logic wb_family;
-      logic partial;
+      logic sparse;
       wb_family = op_is_wb_family(port_req[p].op);
-      partial = op_writes_data(port_req[p].op) && strb_partial(port_req[p].strb);
+      sparse = op_writes_data(port_req[p].op) && strb_sparse(port_req[p].strb);
       eligible[p] = port_valid[p] && set_free(addr_set(port_req[p].addr)) && !hold_ports;
       // Other requests never wait here for an MSHR. A woken request may need to reach the
       // MSHR reserved for it before anything can be freed, so a request that finds no MSHR
@@ -111,7 +112,7 @@ module fl2_bank_arb
       end else begin
         eligible[p] &= (WB_COUNT_W + 1)'(wb_free) > wb_needed;
       end
-      if (partial) begin
+      if (sparse) begin
         eligible[p] &= staging_ok;
       end
     end

@@ -171,6 +171,7 @@ module fl2_bank_decide
   logic line_reserved;
   logic own_reservation;
   logic passes;
+  logic merge_write;
 
   assign is_read_op = p1_op.op inside {OP_READ_SHARED, OP_READ_UNIQUE, OP_READ_NOSNOOP};
   assign lost_read = p1_lost && (is_read_op || p1_op.op == OP_CLEAN_UNIQUE);
@@ -185,6 +186,11 @@ module fl2_bank_decide
   assign line_reserved = p1_cam.line_hit && p1_cam.line_reserved;
   assign own_reservation = line_reserved && p1_op.replay && p1_cam.reserved_ports[p1_op.port];
   assign passes = own_reservation || (line_reserved && wb_family);
+
+  // Whole-word writes into a clean line read it first as well. A failed word that the
+  // write leaves alone would otherwise sit in a line made dirty, where it can no longer
+  // be refetched.
+  assign merge_write = p1_op.partial || (p1_op.sparse && !entry.dirty);
 
   always_comb begin
     n_tag_we = 1'b0;
@@ -315,7 +321,7 @@ module fl2_bank_decide
             n_mcmd.cmd  = MCMD_WAIT_LINE;
             n_mcmd.idx  = p1_cam.line_idx;
           end else if (own_reservation && p1_cam.error_ports[p1_op.port]
-              && (!hit || is_read_op || p1_op.partial)) begin
+              && (!hit || is_read_op || merge_write)) begin
             // The fill this request waited on failed, or the refetch of a line that this
             // request has to read
             n_rsp_valid = 1'b1;
@@ -354,7 +360,7 @@ module fl2_bank_decide
                     n_rsp_from_alloc = 1'b1;
                   end else if (p1_op.op != OP_WRITE_NOSNOOP && !writer_is_owner) begin
                     n_rsp_valid = 1'b1;
-                  end else if (p1_op.partial) begin
+                  end else if (merge_write) begin
                     n_mcmd.cmd = MCMD_ALLOC;
                     n_mcmd.alloc.merge = 1'b1;
                     n_read = 1'b1;

@@ -81,6 +81,7 @@ module fl2_bank_lookup
           p0_op.slot = port_req[p].slot;
           p0_op.replay = port_req[p].replay;
           p0_op.partial = op_writes_data(port_req[p].op) && strb_partial(port_req[p].strb);
+          p0_op.sparse = op_writes_data(port_req[p].op) && strb_sparse(port_req[p].strb);
           p0_data = port_req[p].data;
           p0_strb = port_req[p].strb;
           p0_writes_data = op_writes_data(port_req[p].op);
@@ -93,7 +94,7 @@ module fl2_bank_lookup
   assign p0_valid = (grant_pass && pass_req.valid) || (grant_work && work_req.valid)
       || (grant_port != '0);
 
-  assign p0_partial = p0_valid && p0_op.partial;
+  assign p0_partial = p0_valid && p0_op.sparse;
   assign tag_rd_en = p0_valid;
   assign tag_rd_set = line_set(p0_op.line);
 

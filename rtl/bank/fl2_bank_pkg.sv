@@ -50,6 +50,10 @@ package fl2_bank_pkg;
     return partial;
   endfunction
 
+  function automatic logic strb_sparse(line_strb_t strb);
+    return !(&strb);
+  endfunction
+
   function automatic line_data_t merge_line(line_data_t base, line_data_t data, line_strb_t strb);
     line_data_t merged;
     for (int unsigned b = 0; b < LINE_BYTES; b++) begin
@@ -89,6 +93,7 @@ package fl2_bank_pkg;
     slot_idx_t slot;
     logic replay;
     logic partial;
+    logic sparse;
     work_kind_e work;
     logic by_line;
     way_idx_t way;

@@ -282,7 +282,7 @@ module fl2_bank_resolve
       .p1_port(p1_op.port),
       .p1_slot(p1_op.slot),
       .p1_opcode(p1_op.op),
-      .p1_partial(p1_op.partial),
+      .p1_partial(p1_op.sparse),
       .p1_data(p1_data),
       .p1_strb(p1_strb),
       .data_read(data_read),

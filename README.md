@@ -58,8 +58,9 @@ The build is selected by the file list: `rtl/fl2_large.f`, `rtl/fl2_small.f` or
   never answered SLVERR for it. Corrected data lines are
   written back by a correction pass, and a per-bank scrubber reads every set and way at a
   programmable interval. A clean line whose data has a double-bit error, found by a read,
-  a partial write or the scrubber, is refetched from memory into the same way, and the
-  request completes normally.
+  the merge read of a write or the scrubber, is refetched from memory into the same way,
+  and the request completes normally. Every write that leaves some bytes of a clean line
+  unwritten reads the line first, so it finds such an error before it makes the line dirty.
 - A dirty line whose data cannot reach memory (double-bit error on eviction, walk or clean,
   or a write error) goes on its bank's four-entry lost-line list, and reads of it fail.
 - Error log with the first error in full, corrected and uncorrectable counters, and four
@@ -243,7 +244,6 @@ but do not fail it. The other known issues are:
 
 | issue | reason |
 |---|---|
-| write between a failed read and its refetch | a WriteBack that writes some whole words of a failed clean line before its refetch starts makes the line L2-dirty, so the refetch is dropped and the unwritten failed word answers SLVERR although memory still held it (found by reasoning, no test) |
 | corrected copies | each bank keeps one corrected copy for its correction pass, so a line with a single-bit error found while the copy is taken is corrected on a later read |
 | timing | `make synth` reports -1.036 ns worst setup slack at 80 MHz on the slow corner, 94 failing endpoints, on this round's RTL before its rebase onto the way walker fixes and the refetch (the rebased RTL has not been synthesized). Every failing path starts at the P1 operation register and runs through the PLRU read and the victim way into the data RAM address and the P2 registers of a miss, with long chains of small buffers on the PLRU set select and the victim way. The request select and the tag RAM paths now pass. `syn/README.rst` lists the figures, the paths and the changes. |
 | wake-up of a miss waiting for a way | such a miss is woken by any release in its set, except while its port has another request waiting on the same MSHR for that MSHR's line (a line waiter, a merged reader or a WriteNoSnoop being prepared); it then waits for that MSHR to end, which can be a whole memory read longer (found by the bank unit random tests) |
