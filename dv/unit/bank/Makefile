@@ -10,8 +10,8 @@ DIRECTED_TESTS := read_miss_hit write_hit_miss evict_dirty merge_read_shared nac
   clean_unique_lost fill_error commit_victim throughput clean_shared_owner way_wait \
   retire_fill retire_walk walk_busy_line maint_clean maint_range \
   evict_victim_holder data_double_error merge_before_snoop_data refetch_read refetch_merge \
-  refetch_owner_data refetch_partial_write refetch_mem_error refetch_scrub \
-  refetch_reserved
+  refetch_owner_data refetch_partial_write refetch_sparse_write refetch_mem_error \
+  refetch_scrub refetch_reserved
 DIRECTED_SEEDS := 1 2
 RANDOM_TESTS := random random_narrow random_private random_reset
 RANDOM_SEEDS := 1 2 3 4 5 6 7 8 9 10

@@ -1048,6 +1048,60 @@ module fl2_tb_bank;
     expect_row_repaired(line, model.find_way(line), "partial WriteBack after a refetch");
   endtask
 
+  // Writes of whole words that leave the failed word of a clean line alone still find it,
+  // so the line is refetched before the write makes it dirty
+  task automatic test_refetch_sparse_write();
+    line_addr_t line;
+    line_strb_t strb;
+    l1_line_t l1;
+    int way;
+    int id;
+    int unsigned reads_before;
+
+    // WriteNoSnoop of every word but the failed one
+    line = line_at(12'h1CC, 58);
+    clean_resident(line, way);
+    if (way < 0) return;
+    model.drop_clean(0, line);
+    break_word(line, way, 4);
+    reads_before = count_of(model.ar_count, line);
+    strb = ~(line_strb_t'(8'hFF) << (8 * 4));
+    id = model.issue(other(0), OP_WRITE_NOSNOOP, line, strb, model.rng.line());
+    wait_done(id);
+    expect_true(!model.requests[id].error, "whole-word WriteNoSnoop answered SLVERR");
+    expect_true(model.requests[id].nacks >= 1,
+                "whole-word WriteNoSnoop was not held back for the refetch");
+    expect_true(count_of(model.ar_count, line) == reads_before + 1,
+                "whole-word WriteNoSnoop did not refetch");
+    expect_true(model.find_way(line) == way, "whole-word WriteNoSnoop moved the line");
+    expect_row_repaired(line, way, "whole-word WriteNoSnoop after a refetch");
+    run(other(0, 2), OP_READ_SHARED, line, id);
+    expect_true(!model.requests[id].error, "read after the whole-word WriteNoSnoop failed");
+
+    // WriteBack of two whole words by the owner, whose line is clean in the L2
+    line = line_at(12'h1CD, 59);
+    run(0, OP_READ_UNIQUE, line, id);
+    way = model.find_way(line);
+    expect_true(way >= 0 && !model.tag_entry(line).dirty, "owned line not clean in the L2");
+    if (way < 0) return;
+    model.refetch_lines[line] = 1'b1;
+    strb = line_strb_t'(16'hFFFF) << (8 * 1);
+    model.store(0, line, model.rng.line(), strb);
+    break_word(line, way, 6);
+    reads_before = count_of(model.ar_count, line);
+    l1 = model.l1_line(0, line);
+    id = model.issue(0, OP_WRITE_BACK, line, strb, l1.data);
+    wait_done(id);
+    expect_true(!model.requests[id].error, "whole-word WriteBack answered SLVERR");
+
+    // The WriteBack may merge into the open refetch and be answered before its fill
+    drain();
+    expect_true(count_of(model.ar_count, line) == reads_before + 1,
+                "whole-word WriteBack did not refetch");
+    expect_true(model.tag_entry(line).dirty, "WriteBack did not leave the line L2-dirty");
+    expect_row_repaired(line, model.find_way(line), "whole-word WriteBack after a refetch");
+  endtask
+
   // A refetch whose memory read fails fails its readers and leaves the line in place, and
   // the next read refetches again
   task automatic test_refetch_mem_error();
@@ -1742,6 +1796,7 @@ module fl2_tb_bank;
       "refetch_merge": test_refetch_merge();
       "refetch_owner_data": test_refetch_owner_data();
       "refetch_partial_write": test_refetch_partial_write();
+      "refetch_sparse_write": test_refetch_sparse_write();
       "refetch_mem_error": test_refetch_mem_error();
       "refetch_scrub": test_refetch_scrub();
       "refetch_reserved": test_refetch_reserved();

@@ -693,7 +693,7 @@ package fl2_tb_bank_model_pkg;
 
       if (response.kind == RSP_NACK) begin
         if (request.op inside {OP_WRITE_BACK, OP_WRITE_CLEAN, OP_EVICT} && !(refetch_lines.exists(
-                request.line) && splits_word(request.strb))) begin
+                request.line) && request.strb != '1)) begin
           tb_error($sformatf("%s was NACKed", request_text(id)));
         end
         requests[id].phase = REQ_NACKED;

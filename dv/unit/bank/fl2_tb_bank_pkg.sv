@@ -207,14 +207,6 @@ package fl2_tb_bank_pkg;
     return result;
   endfunction
 
-  // Strobes that cover part of a 64-bit word, which the bank must merge
-  function automatic bit splits_word(line_strb_t strb);
-    for (int unsigned word = 0; word < WORDS_PER_LINE; word++) begin
-      if (strb[8*word+:8] != '0 && strb[8*word+:8] != '1) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
-
   function automatic string short_line(line_data_t value);
     return $sformatf("%016h..%016h", value[511:448], value[63:0]);
   endfunction
