@@ -102,9 +102,9 @@ make -k -j4 --output-sync=target lint elab test mutants
 | `make model` | the Murphi models of the protocol and the bank pipeline (not in CI, needs the Debian package rumur) |
 | `make formal` | the random walk of the proof harness, a bounded proof of the coherence invariants on the formal build and two reach witnesses (not in CI, about 50 minutes from the task times below, see Formal proofs) |
 
-`.ci/run` took 90 minutes on an 8-core machine that was running a second `.ci/run` and
-other simulations at the same time (load about 20), with most of the time in the mutants
-and the top-level tests; it has not been timed on an idle machine. The tools are Verilator 5.052, slang, Yosys with its slang
+`.ci/run` took 56 minutes on an 8-core machine that was running another `.ci/run` and
+other simulations for part of that time, with most of the time in the mutants and the
+top-level tests; it has not been timed on an idle machine. The tools are Verilator 5.052, slang, Yosys with its slang
 frontend, OpenSTA and the IHP
 SG13G2 PDK under `$PDK_ROOT`.
 
