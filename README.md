@@ -176,9 +176,9 @@ edge. The checker applies the CR and drops the WriteBack, and still counts the c
 holder after the bank has cleared its holder bit. With the two updates the other way round,
 seeds 1 to 20 of `uc1_hot` on the small build pass. `test_cr_with_eviction` puts a CR and an
 eviction of the watched line on one edge, and it fails with the same assertion on the
-checker as it was before commit `e0c6501`, which takes the eviction ahead of the CR. It and
-the two `uc1_hot` seeds have not been run on the changed checker yet, so they stay in
-`dv/known_issues.txt` until they have.
+checker as it was before commit `e0c6501`, which takes the eviction ahead of the CR. It passes
+on both builds with the changed checker in `make test`. The two `uc1_hot` seeds have not been
+run on the changed checker yet, so they stay in `dv/known_issues.txt` until they have.
 
 The `rand_memory_errors` failures were in the test. The small build makes about 60 memory
 reads in a run, and at 8% some seeds draw no error at all. The test now also makes two of its
