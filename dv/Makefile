@@ -13,13 +13,16 @@ TIMEOUT ?= 900
 ONLY ?=
 
 # The C++ is compiled without optimisation: the tests simulate for about a minute in all,
-# while an optimised compile of the flattened design takes several.
+# while an optimised compile of the flattened design takes several. It goes into
+# OUTPUT_GROUPS files and is compiled after Verilator has exited, because with one file per
+# job and Verilator waiting on the compile a large build took about 11 GB and was killed for
+# want of memory.
 VERILATOR ?= verilator
 CXX_OPT ?= -O0
-VERILATOR_FLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
+OUTPUT_GROUPS ?= 12
+VERILATOR_FLAGS := --main --exe --timing --assert --x-initial unique --x-assign unique \
   --timescale 1ns/1ps --top-module fl2_tb -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
-  -MAKEFLAGS "OPT_FAST=$(CXX_OPT) OPT_SLOW=$(CXX_OPT) OPT_GLOBAL=$(CXX_OPT)" \
-  $(EXTRA_VERILATOR_FLAGS)
+  --output-groups $(OUTPUT_GROUPS) $(EXTRA_VERILATOR_FLAGS)
 
 # The large_nobackdoor build compiles the RAM wrappers as they are synthesized
 BACKDOOR_large := +define+FL2_SRAM_BACKDOOR
@@ -82,6 +85,8 @@ $(BUILD_DIR)/%/Vfl2_tb: $(SOURCES)
 	@mkdir -p $(BUILD_DIR)
 	$(VERILATOR) $(VERILATOR_FLAGS) $(BACKDOOR_$*) -Mdir $(BUILD_DIR)/$* -o Vfl2_tb \
 	  -F $(ROOT)/rtl/fl2_$(FILE_LIST_$*).f $(TB_FILES)
+	$(MAKE) --no-print-directory -C $(BUILD_DIR)/$* -f Vfl2_tb.mk -j $(JOBS) \
+	  OPT_FAST=$(CXX_OPT) OPT_SLOW=$(CXX_OPT) OPT_GLOBAL=$(CXX_OPT)
 
 # A build that fails, or a run that leaves no data, fails the report. Test verdicts are
 # make test's business, so a failing test still adds its coverage here.
