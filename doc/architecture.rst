@@ -198,6 +198,22 @@ bank's completion reaches the port, a couple of cycles after the bank applied
 it, and the snoop engine allows for that overlap (see `Directory and
 snoops`_).
 
+A write must reach its bank after every CR that its core gave before the
+write's AW, or snoop data could overwrite the newer store. The snoop port
+reports each CR handshake and each CR its bank takes (``cr_given`` and
+``cr_taken`` on ``fl2_hold_if``). The ingress sets a flag on a new write
+entry when a CR is still on its way in the AW cycle, a CR given in that same
+cycle included, and the entry is not picked until the bank takes that CR.
+One flag per entry is enough because the snoop port passes on one CR at a
+time, so the next take is always the one the entry waits for. Today the bank
+takes every CR in the cycle after its handshake, so the flag only delays a
+write whose AW shares its cycle with a CR and which could be picked a cycle
+later (an Evict). It costs no cycle on the hit path. We chose the flag over
+relying on pipeline latency so that a later change to the CR path, such as
+a bank that holds CRs back, cannot break the order unseen. The bound checker
+of the ingress (``cr_before_write``) counts CR handshakes and takes itself
+and checks the rule on every write that enters a bank.
+
 Bank pipeline
 -------------
 
@@ -344,9 +360,8 @@ The directory rules the bank settled on are these:
 * When merged writes and snoop data meet, the later arrival wins. Bytes
   written after the last answer with data override it, and an answer with
   data that arrives after a write replaces it. This matches the order at the
-  core, because the snoop port hands a CR to its bank in the cycle after the
-  handshake and the bank always takes it, while a write the core issues
-  after its CR needs AW, four W beats and P0 to P2 before it can merge.
+  core, because the ingress does not send a write to its bank until the bank
+  has taken every CR the core gave up to the write's AW (see `Ingress`_).
 
 The snoop engine of a bank gives each MSHR that needs snoops a target mask
 when it is allocated and feeds one request register per core round-robin from
@@ -623,7 +638,7 @@ The models found two faults in the plan. First, a core that answers a
 CleanShared snoop with dirty data may keep the line UniqueClean, store to it
 and write it back. If that WriteBack merged before the bank took the CR, the
 older snoop data would overwrite it. The RTL cannot get there, because the
-CR reaches the bank long before a write issued after it can merge, and the
+ingress holds such a write back until the bank has taken the CR, and the
 directory model now has the same ordering, so the later arrival at the bank
 wins in both. The owner also has to stay owner after such a snoop, or the
 store after it goes unseen by the directory. Second, a request that meets

@@ -717,7 +717,8 @@ wins. The bytes of a write that merges after the last answer with data
 override that data, and an answer with data that arrives after a merged write
 replaces the whole line. The bank always takes a CR before any write that
 its core presents on AW after giving that CR, so snoop data never overwrites
-a later store of the same core.
+a later store of the same core. A CR given in the same cycle as the AW
+handshake is treated as given before the write.
 
 A response with IsShared = 0 removes the core from the holders and from the
 owner. PassDirty = 1 also clears the owner, except in answer to a CleanShared

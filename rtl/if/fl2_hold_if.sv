@@ -3,7 +3,8 @@
 // The ingress lists the lines it must not see snooped (first R beat sent to RACK, B
 // sent to WACK) and the write-backs it still owes a bank. The snoop port names the
 // line it will drive on AC in the next cycle, so the ingress can discard an unsent
-// read response to that line and replay the read.
+// read response to that line and replay the read. It also reports each CR handshake
+// and each CR its bank takes, so the ingress can hold back writes issued after a CR.
 interface fl2_hold_if;
   import fl2_pkg::*;
 
@@ -19,13 +20,18 @@ interface fl2_hold_if;
   logic snoop_valid;
   line_addr_t snoop_line;
 
+  logic cr_given;
+  logic cr_taken;
+
   modport ingress(
       output hold_valid,
       output hold_line,
       output pending_valid,
       output pending_line,
       input snoop_valid,
-      input snoop_line
+      input snoop_line,
+      input cr_given,
+      input cr_taken
   );
 
   modport snoop(
@@ -34,6 +40,8 @@ interface fl2_hold_if;
       input pending_valid,
       input pending_line,
       output snoop_valid,
-      output snoop_line
+      output snoop_line,
+      output cr_given,
+      output cr_taken
   );
 endinterface

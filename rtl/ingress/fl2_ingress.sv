@@ -101,6 +101,7 @@ module fl2_ingress
   line_strb_t [WRITE_BUFS-1:0] wr_strb;
   line_data_t [WRITE_BUFS-1:0] wr_data;
   logic [WRITE_BUFS-1:0] wr_hold;
+  logic [WRITE_BUFS-1:0] wr_cr_wait;
   logic [WRITE_BUFS-1:0] wr_load;
   logic [WRITE_BUFS-1:0] wr_sent;
   logic wr_unsupported;
@@ -134,6 +135,8 @@ module fl2_ingress
       .wake         (rsp.wake),
       .snoop_valid  (hold.snoop_valid),
       .snoop_line   (hold.snoop_line),
+      .cr_given     (hold.cr_given),
+      .cr_taken     (hold.cr_taken),
       .alloc_valid  (wr_alloc_valid),
       .alloc_buf    (wr_alloc_buf),
       .alloc_line   (wr_alloc_line),
@@ -148,6 +151,7 @@ module fl2_ingress
       .buf_strb     (wr_strb),
       .buf_data     (wr_data),
       .buf_hold     (wr_hold),
+      .buf_cr_wait  (wr_cr_wait),
       .load         (wr_load),
       .sent         (wr_sent),
       .pending_valid(hold.pending_valid),
@@ -182,6 +186,7 @@ module fl2_ingress
       .wr_snooped       (wr_snooped),
       .wr_woken         (wr_woken),
       .wr_at_bank       (wr_at_bank),
+      .wr_cr_wait       (wr_cr_wait),
       .wr_op            (wr_op),
       .wr_addr          (wr_addr),
       .wr_strb          (wr_strb),

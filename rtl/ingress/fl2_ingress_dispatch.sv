@@ -2,7 +2,8 @@
 //
 // Read slots and write buffer entries form one list. An entry may be sent when no other
 // entry of its line is at a bank (sent, NACKed or woken) and no older entry of its line
-// is still waiting, and a woken entry always may. We pick among them round-robin into
+// is still waiting, and a woken entry always may. A write also waits until the bank has
+// taken every CR its core gave up to the write's AW. We pick among them round-robin into
 // one request register that holds until the bank takes it. A new AR can be picked in
 // its own acceptance cycle, which saves a cycle on a read hit.
 module fl2_ingress_dispatch
@@ -37,6 +38,7 @@ module fl2_ingress_dispatch
     input logic [WRITE_BUFS-1:0] wr_snooped,
     input logic [WRITE_BUFS-1:0] wr_woken,
     input logic [WRITE_BUFS-1:0] wr_at_bank,
+    input logic [WRITE_BUFS-1:0] wr_cr_wait,
     input op_e [WRITE_BUFS-1:0] wr_op,
     input logic [WRITE_BUFS-1:0][ADDR_W-1:0] wr_addr,
     input line_strb_t [WRITE_BUFS-1:0] wr_strb,
@@ -60,6 +62,7 @@ module fl2_ingress_dispatch
   entry_mask_t snooped;
   entry_mask_t woken;
   entry_mask_t at_bank;
+  entry_mask_t cr_wait;
   line_addr_t [ENTRIES-1:0] line;
   entry_idx_t rd_alloc_entry;
   entry_idx_t wr_alloc_entry;
@@ -69,6 +72,7 @@ module fl2_ingress_dispatch
   assign snooped = {wr_snooped, rd_snooped};
   assign woken = {wr_woken, rd_woken};
   assign at_bank = {wr_at_bank, rd_at_bank};
+  assign cr_wait = {wr_cr_wait, READ_SLOTS'(0)};
   assign line = {wr_line, rd_line};
   assign rd_alloc_entry = entry_idx_t'(rd_alloc_slot);
   assign wr_alloc_entry = entry_idx_t'(READ_SLOTS) + entry_idx_t'(wr_alloc_buf);
@@ -122,7 +126,7 @@ module fl2_ingress_dispatch
         if (older_q[f][e] && at_bank[f]) younger_at_bank[e] = 1'b1;
       end
       blocked[e]   = younger_at_bank[e] || |(older_q[e] & (at_bank | waiting));
-      candidate[e] = (waiting[e] && !snooped[e] && !blocked[e]) || woken[e];
+      candidate[e] = (waiting[e] && !snooped[e] && !blocked[e] && !cr_wait[e]) || woken[e];
     end
 
     // A new AR joins in its acceptance cycle when nothing of its line is ahead

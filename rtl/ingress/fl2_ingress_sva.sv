@@ -44,6 +44,10 @@ module fl2_ingress_sva
     input logic snoop_valid,
     input line_addr_t snoop_line,
 
+    // CR handshakes on ACE and CRs taken by a bank
+    input logic cr_given,
+    input logic cr_taken,
+
     // Entries allocated by the handshakes
     input slot_idx_t rd_alloc_slot,
     input slot_idx_t wr_alloc_buf
@@ -339,6 +343,49 @@ module fl2_ingress_sva
     end
   end
 
+  // CR before a later write. A write may enter its bank only once the bank has taken
+  // every CR of this core handshaken up to and including the cycle of the write's AW.
+  int unsigned cr_given_count;
+  int unsigned cr_taken_count;
+  int unsigned cr_due[WRITE_BUFS];
+  logic write_enters;
+
+  assign write_enters = req_valid && req_ready && op_is_write(req.op);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cr_given_count <= 0;
+      cr_taken_count <= 0;
+      for (int b = 0; b < WRITE_BUFS; b++) cr_due[b] <= 0;
+    end else begin
+      cr_given_count <= cr_given_count + 32'(cr_given);
+      cr_taken_count <= cr_taken_count + 32'(cr_taken);
+      if (aw_fire) cr_due[wr_alloc_buf[BUF_BITS-1:0]] <= cr_given_count + 32'(cr_given);
+    end
+  end
+
+  cr_taken_after_given :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cr_taken_count + 32'(cr_taken) <= cr_given_count + 32'(cr_given))
+  else $error("port %0d: a bank took a CR that was never given", PORT_ID);
+
+  // The ingress keeps one flag per write entry, which relies on this
+  cr_one_on_its_way :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cr_given_count + 32'(cr_given) <= cr_taken_count + 32'(cr_taken) + 1)
+  else $error("port %0d: two CRs on their way to the banks", PORT_ID);
+
+  cr_before_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_enters |-> cr_taken_count >= cr_due[int'(req.slot)])
+  else
+    $error(
+        "port %0d: write of entry %0d entered its bank before %0d earlier CRs were taken",
+        PORT_ID,
+        req.slot,
+        cr_due[int'(req.slot)] - cr_taken_count
+    );
+
 endmodule
 
 bind fl2_ingress fl2_ingress_sva #(
@@ -375,6 +422,8 @@ bind fl2_ingress fl2_ingress_sva #(
     .hold_line(hold.hold_line),
     .snoop_valid(hold.snoop_valid),
     .snoop_line(hold.snoop_line),
+    .cr_given(hold.cr_given),
+    .cr_taken(hold.cr_taken),
     .rd_alloc_slot(rd_alloc_slot),
     .wr_alloc_buf(wr_alloc_buf)
 );

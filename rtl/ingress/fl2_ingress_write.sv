@@ -4,7 +4,7 @@
 // with a 64-byte strobe, so the bank gets the whole write in one request. The last free
 // entry is kept for WriteBack, WriteClean and Evict. B is sent in AW order within an ID
 // and the entry is freed at its WACK. Write-backs not yet applied at the bank are listed
-// for the snoop port.
+// for the snoop port, and a write waits for the bank to take every CR given before it.
 module fl2_ingress_write
   import fl2_pkg::*;
 (
@@ -43,9 +43,11 @@ module fl2_ingress_write
     input logic  [NUM_BANKS-1:0] wake_valid,
     input wake_t [NUM_BANKS-1:0] wake,
 
-    // Snoop announce
+    // Snoop announce and CR progress
     input logic snoop_valid,
     input line_addr_t snoop_line,
+    input logic cr_given,
+    input logic cr_taken,
 
     // New entry
     output logic alloc_valid,
@@ -64,6 +66,7 @@ module fl2_ingress_write
     output line_strb_t [WRITE_BUFS-1:0] buf_strb,
     output line_data_t [WRITE_BUFS-1:0] buf_data,
     output logic [WRITE_BUFS-1:0] buf_hold,
+    output logic [WRITE_BUFS-1:0] buf_cr_wait,
     input logic [WRITE_BUFS-1:0] load,
     input logic [WRITE_BUFS-1:0] sent,
 
@@ -222,6 +225,29 @@ module fl2_ingress_write
     end
     pending_valid[WRITE_BUFS] = awvalid && aw_write_back;
     pending_line[WRITE_BUFS]  = aw_line;
+  end
+
+  // CR order
+  logic cr_open_q;
+  logic cr_open;
+  logic [WRITE_BUFS-1:0] cr_wait_q;
+
+  assign cr_open = cr_given || (cr_open_q && !cr_taken);
+  assign buf_cr_wait = cr_wait_q;
+
+  // The snoop port passes on one CR at a time, so the next take is always the CR that a
+  // flagged entry waits for. A CR given in the AW cycle counts as given before the write.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cr_open_q <= 1'b0;
+      cr_wait_q <= '0;
+    end else begin
+      cr_open_q <= cr_open;
+      for (int b = 0; b < WRITE_BUFS; b++) begin
+        if (alloc_fire && free_index == BUF_BITS'(b)) cr_wait_q[b] <= cr_open;
+        else if (cr_taken) cr_wait_q[b] <= 1'b0;
+      end
+    end
   end
 
   // W collection in AW order

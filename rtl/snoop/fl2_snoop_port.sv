@@ -199,6 +199,8 @@ module fl2_snoop_port
   assign cr_forward = cr_valid_q && snp.cr_ready[bank_q[cr_entry_q]];
   assign ace.crready = cr_ptr_q != order_tail_q && (!cr_valid_q || cr_forward);
   assign cr_capture = ace.crvalid && ace.crready;
+  assign hold.cr_given = cr_capture;
+  assign hold.cr_taken = cr_forward;
 
   always_comb begin
     write_pending = 1'b0;

@@ -82,6 +82,26 @@ module fl2_ingress_tb;
     $error("cycle %0d: %s", cycle, message);
   endtask
 
+  // Last CR handshake, last CR taken by the bank and first write request per line
+  int unsigned cr_given_cycle;
+  int unsigned cr_taken_cycle;
+  int unsigned aw_cycle[line_addr_t];
+  int unsigned write_at_bank_cycle[line_addr_t];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (ace.crvalid && ace.crready) cr_given_cycle <= cycle;
+      if (snp.cr_valid != '0 && (snp.cr_valid & snp.cr_ready) == snp.cr_valid)
+        cr_taken_cycle <= cycle;
+      if (ace.awvalid && ace.awready) aw_cycle[addr_line(ace.awaddr)] = cycle;
+      if (req.valid && req.ready && op_is_write(req.req.op)) begin
+        line_addr_t line;
+        line = addr_line(req.req.addr);
+        if (!write_at_bank_cycle.exists(line)) write_at_bank_cycle[line] = cycle;
+      end
+    end
+  end
+
   // Transactions as the L1 sees them
   typedef struct {
     int unsigned serial;
@@ -1173,6 +1193,53 @@ module fl2_ingress_tb;
     wait_quiet("reserved entry");
   endtask
 
+  // A write whose AW follows a CR waits until the bank has taken that CR
+  task automatic test_cr_order();
+    line_addr_t  snooped;
+    line_addr_t  written [2];
+    int unsigned given;
+    snooped = addr_line(pool_addr(READ_BASE, 14));
+    written = '{addr_line(pool_addr(WRITE_BASE, 12)), addr_line(pool_addr(WRITE_BASE, 13))};
+    foreach (written[i]) write_at_bank_cycle.delete(written[i]);
+
+    // The bank holds the CR in the snoop port
+    u_bank.cr_ready_percent = 0;
+    ac_cycle.delete(snooped);
+    u_bank.inject(snooped, ACSNOOP_CLEAN_INVALID, -1);
+    while (cr_queue.size() != 0 || !ac_cycle.exists(snooped)) @(posedge clk);
+    given = cr_given_cycle;
+
+    // A WriteBack and an Evict after the CR
+    issue_write(new_write(
+                pool_addr(WRITE_BASE, 12), 3'b011, 2'b01, 8'd3, 3'd4, BURST_INCR, 2'b00, 4'hc),
+                100);
+    issue_write(new_write(
+                pool_addr(WRITE_BASE, 13), 3'b100, 2'b01, 8'd3, 3'd4, BURST_INCR, 2'b00, 4'hd),
+                100);
+    while (aw_queue.size() != 0 || w_queue.size() != 0) @(posedge clk);
+    wait_cycles(40);
+    foreach (written[i]) begin
+      if (!aw_cycle.exists(written[i]) || aw_cycle[written[i]] <= given)
+        fail($sformatf("write of line %0h did not follow the CR on AW", written[i]));
+      if (write_at_bank_cycle.exists(written[i]))
+        fail($sformatf("write of line %0h reached the bank before the CR", written[i]));
+    end
+
+    u_bank.cr_ready_percent = 100;
+    wait_quiet("CR order");
+    foreach (written[i]) begin
+      if (!write_at_bank_cycle.exists(written[i]))
+        fail($sformatf("write of line %0h never reached the bank", written[i]));
+      else if (write_at_bank_cycle[written[i]] <= cr_taken_cycle)
+        fail($sformatf(
+             "write of line %0h reached the bank in cycle %0d, the CR was taken in cycle %0d",
+             written[i],
+             write_at_bank_cycle[written[i]],
+             cr_taken_cycle
+             ));
+    end
+  endtask
+
   task automatic test_random(int unsigned transactions);
     int unsigned issued;
     u_bank.ready_percent = 70;
@@ -1265,6 +1332,8 @@ module fl2_ingress_tb;
     test_same_line();
     $display("fl2_ingress_tb: cycle %0d: reserved entry", cycle);
     test_reserved_entry();
+    $display("fl2_ingress_tb: cycle %0d: CR order", cycle);
+    test_cr_order();
     $display("fl2_ingress_tb: cycle %0d: random traffic", cycle);
     test_random(transactions);
     $display("fl2_ingress_tb: cycle %0d: read back", cycle);
