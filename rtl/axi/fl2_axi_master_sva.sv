@@ -24,6 +24,8 @@ module fl2_axi_master_sva
     input logic [BEAT_BYTES-1:0] wstrb,
     input logic wlast,
     input logic [NUM_BANKS-1:0] bank_ar_ready,
+    input logic [NUM_BANKS-1:0] bank_aw_valid,
+    input logic [NUM_BANKS-1:0] bank_aw_work,
     input logic [NUM_BANKS-1:0] bank_aw_ready,
     input logic [NUM_BANKS-1:0] bank_w_ready,
     input logic [NUM_BANKS-1:0] bank_r_valid,
@@ -94,6 +96,37 @@ module fl2_axi_master_sva
   assert property ($onehot0(bank_r_valid) && $onehot0(bank_b_valid))
   else $error("a response routed to two banks");
 
+  // Request write-backs ahead of walker ones, with at most four passing a waiting walker AW
+  logic walker_offered;
+  logic request_offered;
+  logic walker_granted;
+  logic request_granted;
+  int unsigned walker_passes;
+
+  assign walker_offered  = (bank_aw_valid & bank_aw_work) != '0;
+  assign request_offered = (bank_aw_valid & ~bank_aw_work) != '0;
+  assign walker_granted  = (bank_aw_ready & bank_aw_work) != '0;
+  assign request_granted = (bank_aw_ready & ~bank_aw_work) != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walker_passes <= 0;
+    end else if (walker_granted) begin
+      walker_passes <= 0;
+    end else if (request_granted && walker_offered) begin
+      walker_passes <= walker_passes + 1;
+    end
+  end
+
+  assert property ((bank_aw_ready & ~bank_aw_valid) == '0)
+  else $error("AW granted to a bank that offers none");
+
+  assert property (walker_granted && request_offered |-> walker_passes >= WORK_AW_PASSES)
+  else $error("walker AW granted over a request AW after %0d passes", walker_passes);
+
+  assert property (request_granted && walker_offered |-> walker_passes < WORK_AW_PASSES)
+  else $error("request AW granted while a walker AW had waited for %0d", walker_passes);
+
 endmodule
 
 bind fl2_axi_master fl2_axi_master_sva u_axi_master_sva (
@@ -119,6 +152,8 @@ bind fl2_axi_master fl2_axi_master_sva u_axi_master_sva (
     .wstrb(axi.wstrb),
     .wlast(axi.wlast),
     .bank_ar_ready(banks.ar_ready),
+    .bank_aw_valid(banks.aw_valid),
+    .bank_aw_work(banks.aw_work),
     .bank_aw_ready(banks.aw_ready),
     .bank_w_ready(banks.w_ready),
     .bank_r_valid(banks.r_valid),

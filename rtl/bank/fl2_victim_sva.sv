@@ -21,7 +21,13 @@ module fl2_victim_sva
     input logic w_ready,
     input logic w_last,
     input logic aw_valid,
-    input logic aw_ready
+    input logic aw_ready,
+    input wb_idx_t aw_id,
+    input logic aw_work,
+    input logic [WB_ENTRIES-1:0] work,
+    input logic [WB_ENTRIES-1:0] aw_want,
+    input logic aw_load,
+    input wb_idx_t aw_pick
 );
 
   default clocking cb @(posedge clk);
@@ -68,6 +74,45 @@ module fl2_victim_sva
   assert property (w_valid |-> w_count < aw_count)
   else $error("W beat before its AW");
 
+  // Request entries ahead of walker ones, with at most four passing a waiting walker entry
+  logic walker_waiting;
+  logic request_waiting;
+  logic walker_picked;
+  logic request_picked;
+  int unsigned walker_passes;
+
+  assign walker_waiting  = (aw_want & work) != '0;
+  assign request_waiting = (aw_want & ~work) != '0;
+  assign walker_picked   = aw_load && work[aw_pick];
+  assign request_picked  = aw_load && !work[aw_pick];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walker_passes <= 0;
+    end else if (walker_picked) begin
+      walker_passes <= 0;
+    end else if (request_picked && walker_waiting) begin
+      walker_passes <= walker_passes + 1;
+    end
+  end
+
+  assert property (aw_load |-> aw_want[aw_pick])
+  else $error("AW loaded for entry %0d that has none to send", aw_pick);
+
+  assert property (walker_picked && request_waiting |-> walker_passes >= WORK_AW_PASSES)
+  else
+    $error("walker entry %0d picked over a request entry after %0d passes", aw_pick, walker_passes);
+
+  assert property (request_picked && walker_waiting |-> walker_passes < WORK_AW_PASSES)
+  else
+    $error(
+        "request entry %0d picked while a walker entry had waited for %0d", aw_pick, walker_passes
+    );
+
+  // The master sorts AWs by this flag
+  assert property (aw_valid |-> aw_work == work[aw_id])
+  else $error("AW of entry %0d flagged as walker work %0b", aw_id, aw_work);
+
 endmodule
 
 bind fl2_victim fl2_victim_sva u_victim_sva (
@@ -89,5 +134,11 @@ bind fl2_victim fl2_victim_sva u_victim_sva (
     .w_ready(w_ready),
     .w_last(w_last),
     .aw_valid(aw_valid),
-    .aw_ready(aw_ready)
+    .aw_ready(aw_ready),
+    .aw_id(aw_id),
+    .aw_work(aw_work),
+    .work(work),
+    .aw_want(aw_want),
+    .aw_load(aw_load),
+    .aw_pick(aw_pick)
 );
