@@ -517,6 +517,16 @@ offering a retirement write-back, the master sends four request AWs and then
 bank 2's. W beats follow AW order as before, so the priority carries over to
 the W channel, which is what a fully dirty retirement loads most.
 
+A bank picks its next AW in the cycle the master takes its previous one and
+keeps it in its output register until the master takes it. When no request
+entry is ready at that moment, a walker AW is picked and holds the register
+even if a request entry becomes ready a cycle later. Each arbiter only
+orders what waits at it, so when request write-backs come slower than the W
+channel drains them, the walker's AWs fill the gaps between them and one
+walker AW per four request AWs is no limit over a stretch of time. The
+bound checkers of ``fl2_victim`` and ``fl2_axi_master`` check the rule at
+every grant.
+
 ECC
 ---
 

@@ -1041,7 +1041,16 @@ transaction has ended.
   ahead of the way walker's. Two arbiters apply this rule, one in each bank
   over its own entries and one in the AXI4 master over the banks. While a
   walker write-back waits at an arbiter, that arbiter lets at most four
-  request write-backs pass before it grants a walker write-back.
+  request write-backs pass before it grants a walker write-back. An arbiter
+  that has no request write-back waiting grants a walker write-back at once.
+  A write-back waits at the bank arbiter from the cycle its entry is sealed
+  with its data in and no other write of its line is in flight, and at the
+  master from the cycle its bank offers it. Each bank holds the write-back it
+  granted until the master takes it, so a request write-back that becomes
+  ready after its bank granted a walker write-back waits behind that one.
+  The share of walker write-backs over a stretch of time therefore depends on
+  how often request write-backs are waiting, and the rule gives no bound on
+  it.
 * ``mem_rready`` and ``mem_bready`` may be low at times. The memory must
   accept W beats before or after their AW, as in AXI.
 
