@@ -247,6 +247,11 @@ those two points require it.
      - ``test_makeunique_discard``, ``test_same_id_one_way``,
        ``case_stale_snoop_data``
      - ``fl2_ingress_read_cov.cover_response_discarded``
+   * - Write held back until the bank has taken an earlier CR of its core
+     - ``unit ingress``, and the assertion ``cr_before_write`` of
+       ``fl2_ingress_sva`` in every test
+     - none, because the banks take every CR in the cycle after its
+       handshake, so only the unit test makes a write wait for one
 
 Requests that meet
 ------------------
@@ -318,6 +323,11 @@ Victims and memory
    * - Write-back entries all in use
      - ``test_retire_traffic``, ``uc1_stress``, ``unit axi``
      - ``fl2_bank_cov.cover_write_back_full``
+   * - Request write-backs ahead of the walker's on AW
+     - ``test_retire_write_priority``, ``unit axi``, and the priority
+       assertions of ``fl2_victim_sva`` and ``fl2_axi_master_sva`` in every
+       test
+     - none
    * - Memory read and write errors
      - ``test_mem_read_error``, ``test_mem_write_error``,
        ``rand_memory_errors``, ``bank:fill_error``
