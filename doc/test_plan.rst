@@ -63,7 +63,7 @@ Tests
    * - Other units
      - ``unit array``, ``unit axi``, ``unit bank_smoke``, ``unit errors``,
        ``unit ingress``, ``unit regmap``, ``unit regs``, ``unit secded``,
-       ``unit sram``
+       ``unit sram``, ``unit victim``
 
 Requests
 --------
@@ -324,10 +324,11 @@ Victims and memory
      - ``test_retire_traffic``, ``uc1_stress``, ``unit axi``
      - ``fl2_bank_cov.cover_write_back_full``
    * - Request write-backs ahead of the walker's on AW
-     - ``test_retire_write_priority``, ``unit axi``, and the priority
-       assertions of ``fl2_victim_sva`` and ``fl2_axi_master_sva`` in every
-       test
-     - none
+     - ``test_retire_write_priority``, ``unit axi``, ``unit victim``, and
+       the priority assertions of ``fl2_victim_sva`` and
+       ``fl2_axi_master_sva`` in every test
+     - none. Only the unit tests were seen to make a walker write-back wait
+       for four request write-backs
    * - Memory read and write errors
      - ``test_mem_read_error``, ``test_mem_write_error``,
        ``rand_memory_errors``, ``bank:fill_error``
