@@ -205,10 +205,12 @@ reports each CR handshake and each CR its bank takes (``cr_given`` and
 entry when a CR is still on its way in the AW cycle, a CR given in that same
 cycle included, and the entry is not picked until the bank takes that CR.
 One flag per entry is enough because the snoop port passes on one CR at a
-time, so the next take is always the one the entry waits for. Today the bank
-takes every CR in the cycle after its handshake, so the flag only delays a
-write whose AW shares its cycle with a CR and which could be picked a cycle
-later (an Evict). It costs no cycle on the hit path. We chose the flag over
+time, so the next take is always the one the entry waits for. The bank
+takes every CR in the cycle after its handshake, so the flag delays only an
+Evict whose AW shares its cycle with a CR, and by one cycle. A write with
+data spends at least four cycles collecting its beats, by which time the
+flag has cleared, and reads never wait, so the hit path loses no cycle. We
+chose the flag over
 relying on pipeline latency so that a later change to the CR path, such as
 a bank that holds CRs back, cannot break the order unseen. The bound checker
 of the ingress (``cr_before_write``) counts CR handshakes and takes itself
