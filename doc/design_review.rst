@@ -19,7 +19,9 @@ on paper against the RTL, and E1 changes the plan. Rows F1 and F2 were found
 when the pipelining of the P1 decision, the error handling and the way walker
 were put together. Rows G1 to G4 were found while the refetch of failed
 clean lines was designed, worked on paper against the RTL, and G2 narrows the
-plan's rule that a WriteBack is never NACKed by a busy line.
+plan's rule that a WriteBack is never NACKed by a busy line. Row G5 was found
+by the top-level refetch race test on the landed refetch and reproduced by a
+bank unit test before it was fixed.
 
 Rows V1 to V6 come from a read of the verification of the landed block. They
 are weaknesses of the testbench, not faults of the design, and each names the
@@ -527,3 +529,16 @@ already handled, not built yet or still open.
        other wake-up.
      - Fixed, ``fl2_bank_sva`` bound on the repeat wake-up, bank unit
        ``refetch_read``
+   * - G5
+     - Core 1's ReadShared finds word 0 of clean line X failed and queues the
+       refetch, and core 0's ReadUnique of X takes the line first and
+       invalidates core 1. The refetch finds X busy and is offered again in
+       the first cycle its set leaves P2, every three cycles. The MSHR pass
+       pick, made a cycle ahead, always sees the set blocked, and work goes
+       ahead of the ports, so the ReadUnique never completes and neither
+       read is answered.
+     - Hang
+     - A refetch turned back by a held line or a full internal pool waits
+       until an MSHR retires or releases a line. Only a tag error offers it
+       again at once.
+     - Fixed, bank unit ``refetch_race``, ``test_refetch_race``

@@ -1319,6 +1319,18 @@ The following rules decide the cases around a refetch.
   so there is one memory read, and are served from the refetched line. Every
   other request except WriteBack, WriteClean and Evict waits and is
   performed after the refetch, as for any transaction on the line.
+* A transaction that holds the line when the failure is found, or takes it
+  before the refetch starts, runs first. The refetch waits until that
+  transaction ends and then takes the line, even when the line is reserved
+  for a waiting request, which keeps its turn behind the refetch. A request
+  of that transaction which reads the failed copy itself is repeated like
+  the first reader. For example, core 1's ReadShared finds the failure in X
+  and core 0's ReadUnique of X takes the line before the refetch starts.
+  The read that found the failure has already recorded core 1 as a holder,
+  so core 1 sees a CleanInvalid snoop while its ReadShared is outstanding.
+  The ReadUnique then reads the failed copy and is repeated, the refetch
+  takes X, core 1's ReadShared merges onto it, and core 0's ReadUnique is
+  performed after the refetch. Both are answered OKAY after one memory read.
 * WriteBack, WriteClean and Evict merge into the refetch as into any
   transaction. The 64-bit words that a merged write covers keep the written
   data, and the refetch fills only the other words. A WriteBack or

@@ -146,6 +146,8 @@ module fl2_bank
   way_idx_t refetch_queued_way;
   logic walk_room;
   logic p2_walk_revisit;
+  logic refetch_tag_error;
+  logic line_release;
 
   fl2_scrubber #(
       .BANK_ID(BANK_ID)
@@ -161,6 +163,8 @@ module fl2_bank
       .refetch_way(refetch_way),
       .room(walk_room),
       .revisit(p2_walk_revisit),
+      .revisit_tag_error(refetch_tag_error),
+      .line_release(line_release),
       .refetch_busy(refetch_busy),
       .refetch_p2(refetch_p2),
       .refetch_queued(refetch_queued),
@@ -648,6 +652,10 @@ module fl2_bank
       end
     end
   end
+
+  // Wake-up of a refetch that found its line held
+  assign refetch_tag_error = errors.tag_single || errors.tag_double;
+  assign line_release = mshr_cmd.cmd inside {MCMD_RETIRE, MCMD_RELEASE, MCMD_MERGE_DONE};
 
   // Way walker
   logic walk_busy;

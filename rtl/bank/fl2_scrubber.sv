@@ -5,7 +5,8 @@
 // previous operation, so a busy pipeline stretches the sweep instead of bunching
 // operations up. A correction found by a demand read or by a scrub is queued here as a
 // by-line operation and offered ahead of the next scrub read, and so is the refetch of a
-// clean line whose data failed, which takes an MSHR from the internal pool.
+// clean line whose data failed, which takes an MSHR from the internal pool. A refetch
+// that finds its line held waits for an MSHR to end before it is offered again.
 module fl2_scrubber
   import fl2_pkg::*;
   import fl2_bank_pkg::*;
@@ -23,6 +24,8 @@ module fl2_scrubber
     input way_idx_t refetch_way,
     input logic room,
     input logic revisit,
+    input logic revisit_tag_error,
+    input logic line_release,
     output logic refetch_busy,
     output logic refetch_p2,
     output line_addr_t refetch_queued,
@@ -86,24 +89,34 @@ module fl2_scrubber
   // One queued refetch. P2 of the granted operation says whether it must be offered
   // again (line held, no MSHR or a tag error); otherwise the MSHR took it or the line no
   // longer needs it.
+  //
+  // A refetch turned back by a held line or a full MSHR pool waits in REFETCH_HELD until
+  // an MSHR retires or releases its line. Offering it again at once starves the line's
+  // own transaction, because work goes ahead of ports and the MSHR pass pick is made a
+  // cycle ahead, so it always sees the set blocked by the refetch.
   typedef enum logic [1:0] {
     REFETCH_IDLE  = 2'd0,
     REFETCH_OFFER = 2'd1,
-    REFETCH_SENT  = 2'd2
+    REFETCH_SENT  = 2'd2,
+    REFETCH_HELD  = 2'd3
   } refetch_state_e;
 
   refetch_state_e refetch_state;
   logic [1:0] refetch_flight;
   logic refetch_grant;
+  logic released_in_flight;
 
   assign refetch_grant = grant && req.kind == WORK_REFETCH;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      refetch_state  <= REFETCH_IDLE;
+      refetch_state <= REFETCH_IDLE;
       refetch_flight <= '0;
+      released_in_flight <= 1'b0;
     end else begin
       refetch_flight <= {refetch_flight[0], refetch_grant};
+      released_in_flight <= refetch_state == REFETCH_SENT && !refetch_flight[1]
+          && (released_in_flight || line_release);
       unique case (refetch_state)
         REFETCH_IDLE: begin
           if (refetch_valid) begin
@@ -116,8 +129,16 @@ module fl2_scrubber
           end
         end
         REFETCH_SENT: begin
-          if (refetch_flight[1]) begin
-            refetch_state <= revisit ? REFETCH_OFFER : REFETCH_IDLE;
+          if (refetch_flight[1] && !revisit) begin
+            refetch_state <= REFETCH_IDLE;
+          end else if (refetch_flight[1]) begin
+            refetch_state <= revisit_tag_error || released_in_flight || line_release
+                ? REFETCH_OFFER : REFETCH_HELD;
+          end
+        end
+        REFETCH_HELD: begin
+          if (line_release) begin
+            refetch_state <= REFETCH_OFFER;
           end
         end
         default: begin
