@@ -1322,9 +1322,9 @@ The following rules decide the cases around a refetch.
 * A transaction that holds the line when the failure is found, or takes it
   before the refetch starts, runs first. The refetch waits until that
   transaction ends and then takes the line, even when the line is reserved
-  for a waiting request, which keeps its turn behind the refetch. A request
-  of that transaction which reads the failed copy itself is repeated like
-  the first reader. For example, core 1's ReadShared finds the failure in X
+  for a waiting request, which keeps its turn behind the refetch. If that
+  transaction reads the failed copy for its own request, the request is
+  repeated like the first reader. For example, core 1's ReadShared finds the failure in X
   and core 0's ReadUnique of X takes the line before the refetch starts.
   The read that found the failure has already recorded core 1 as a holder,
   so core 1 sees a CleanInvalid snoop while its ReadShared is outstanding.

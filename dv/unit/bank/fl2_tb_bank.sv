@@ -1208,6 +1208,119 @@ module fl2_tb_bank;
     expect_row_repaired(line, model.find_way(line), "refetch behind waiting reads");
   endtask
 
+  // Refetches turned back at P2 because their line was held
+  longint unsigned refetch_turned_back;
+
+  always @(posedge clk) begin
+    if (!rst_n) refetch_turned_back <= 0;
+    else if (u_bank.refetch_p2 && u_bank.p2_walk_revisit)
+      refetch_turned_back <= refetch_turned_back + 1;
+  end
+
+  // A ReadShared and a ReadUnique from two cores reach an unheld clean line with a failed
+  // word a few cycles apart. The first read to find the failure makes its core a holder,
+  // so the ReadUnique has to invalidate a core that holds nothing yet.
+  task automatic test_refetch_race();
+    line_addr_t line;
+    int way;
+    int id;
+    int reader;
+    int writer;
+    int unsigned reads_before;
+    int unsigned raced;
+    longint unsigned turned_back_before;
+    string what;
+    u_mem.latency_min = 30;
+    u_mem.latency_max = 50;
+    raced = 0;
+    for (int unsigned gap = 0; gap < 6; gap++) begin
+      line = line_at(12'h1D0 + gap, 60 + gap);
+      what = $sformatf("ReadShared against ReadUnique %0d cycles later, line %h", gap, line);
+      clean_resident(line, way);
+      if (way < 0) continue;
+      run(0, OP_EVICT, line, id);
+      expect_true(model.tag_entry(line).holders == '0, $sformatf("%s: line still held", what));
+      break_word(line, way, gap % WORDS_PER_LINE);
+      reads_before = count_of(model.ar_count, line);
+      turned_back_before = refetch_turned_back;
+
+      reader = model.issue(1, OP_READ_SHARED, line);
+      cycles(gap);
+      writer = model.issue(0, OP_READ_UNIQUE, line);
+      wait_done(reader);
+      wait_done(writer);
+      expect_true(!model.requests[reader].error, $sformatf("%s: ReadShared answered SLVERR", what));
+      expect_true(!model.requests[writer].error, $sformatf("%s: ReadUnique answered SLVERR", what));
+      expect_true(model.requests[reader].nacks + model.requests[writer].nacks >= 1, $sformatf(
+                  "%s: neither read was held back for the refetch", what));
+      expect_true(count_of(model.ar_count, line) == reads_before + 1, $sformatf(
+                  "%s: %0d memory reads of the line, one refetch expected", what,
+                  count_of(model.ar_count, line) - reads_before));
+      expect_true(model.find_way(line) == way, $sformatf("%s: the line moved", what));
+      expect_row_repaired(line, way, what);
+
+      // The race: the ReadUnique invalidated the reader and held the line against the refetch
+      if (snoops_to(1, line, ACSNOOP_CLEAN_INVALID) > 0 &&
+          refetch_turned_back > turned_back_before) begin
+        raced++;
+      end
+      $display("%s: refetch turned back %0d times, NACKs %0d and %0d", what,
+               refetch_turned_back - turned_back_before, model.requests[reader].nacks,
+               model.requests[writer].nacks);
+      drain();
+    end
+    expect_true(raced > 0, "the ReadUnique never held the line against the refetch");
+  endtask
+
+  // A whole-word WriteBack from the owner reaches its clean line while a ReadShared of
+  // another core holds it and waits for that write. The write must read the line first,
+  // so the failed word it leaves alone is refetched before the line turns dirty.
+  task automatic test_refetch_busy_write();
+    line_addr_t line;
+    line_strb_t strb;
+    l1_line_t l1;
+    int way;
+    int id;
+    int write;
+    int read;
+    int snoop;
+    int unsigned reads_before;
+    line = line_at(12'h1E1, 21);
+    run(0, OP_READ_UNIQUE, line, id);
+    way = model.find_way(line);
+    expect_true(way >= 0 && !model.tag_entry(line).dirty, "owned line not clean in the L2");
+    if (way < 0) return;
+    model.refetch_lines[line] = 1'b1;
+    strb = line_strb_t'(16'hFFFF) << (8 * 1);
+    model.store(0, line, model.rng.line(), strb);
+    break_word(line, way, 6);
+    reads_before = count_of(model.ar_count, line);
+
+    l1 = model.l1_line(0, line);
+    write = model.issue(0, OP_WRITE_BACK, line, strb, l1.data, 1'b1);
+    read = model.issue(1, OP_READ_SHARED, line);
+    wait_snoop(0, line);
+    cycles(40);
+    snoop = last_snoop(0, line);
+    expect_true(
+        model.snoop_log[snoop].write_pending && !model.snoop_log[snoop].resp[CR_DATA_TRANSFER],
+        "snoop of the owner did not cross its WriteBack");
+    expect_true(model.requests[read].phase != REQ_DONE, "ReadShared did not wait for the write");
+    model.release_request(write);
+    wait_done(write);
+    wait_done(read);
+    drain();
+    expect_true(!model.requests[write].error,
+                "whole-word WriteBack into a busy line answered SLVERR");
+    expect_true(!model.requests[read].error,
+                "ReadShared waiting for the WriteBack answered SLVERR");
+    expect_true(count_of(model.ar_count, line) == reads_before + 1, $sformatf(
+                "%0d memory reads of the line, one refetch expected",
+                count_of(model.ar_count, line) - reads_before));
+    expect_true(model.find_way(line) == way, "the line moved");
+    expect_row_repaired(line, way, "whole-word WriteBack into a busy line");
+  endtask
+
   // Store and WriteClean by core 0
   task automatic owner_write_clean(line_addr_t line, line_strb_t strb, output int id);
     l1_line_t entry;
@@ -1800,6 +1913,8 @@ module fl2_tb_bank;
       "refetch_mem_error": test_refetch_mem_error();
       "refetch_scrub": test_refetch_scrub();
       "refetch_reserved": test_refetch_reserved();
+      "refetch_race": test_refetch_race();
+      "refetch_busy_write": test_refetch_busy_write();
       "merge_before_snoop_data": test_merge_before_snoop_data();
       "throughput": test_throughput();
       "random": test_random();
