@@ -363,7 +363,8 @@ tests run on the large and small builds but not on ``large_nobackdoor``.
      - ``test_ecc_single_data``, ``test_ecc_correct_log``
      - ``fl2_bank_cov.cover_data_single``, ``fl2_bank_cov.cover_correction_pass``
    * - Double-bit data error in a clean line
-     - ``test_ecc_double_clean_data``
+     - ``test_ecc_double_clean_data``, ``test_refetch_race``,
+       ``bank:refetch_race``
      - ``fl2_bank_cov.cover_data_double_clean``
    * - Double-bit data error in an L2-dirty line
      - ``test_ecc_double_dirty``, ``bank:data_double_error``
