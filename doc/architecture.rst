@@ -608,18 +608,20 @@ became dirty is dropped, because a write changed the row in between.
 A line that is busy, or kept for a visit of the way walker, turns the
 operation back at P2, and so does a full internal pool. The scrubber then
 holds the refetch until an MSHR command in P2 retires or releases a line
-(``MCMD_RETIRE``, ``MCMD_RELEASE`` or ``MCMD_MERGE_DONE``), counting one
-that came while the operation was still in the pipeline. Only a refetch
-turned back by a tag error is offered again at once. We used to offer it
-again in the first cycle its set left P2, and that locked the set up. Work
-goes ahead of the ports, and the MSHR pass pick is registered a cycle ahead
-from a set that the refetch still blocked, so the transaction holding the
-line never got its completion pass and no port request to the set got in.
-The race that showed it is a ReadShared that finds the failure and a
-ReadUnique of another core that takes the line before the refetch starts. The completion pass writes the staged fill
-into the way with fresh check bits and leaves the tag entry, the directory
-and the PLRU alone. Words that a merged WriteBack or WriteClean wrote while
-the refetch was open are left out of that write.
+(``MCMD_RETIRE``, ``MCMD_RELEASE`` or ``MCMD_MERGE_DONE``), counting one that
+came while the operation was still in the pipeline. Only a refetch turned back
+by a tag error is offered again at once. Offering it again as soon as its set
+leaves P2 locks the set up, because work goes ahead of the ports and the MSHR
+pass pick is registered a cycle ahead from a set that the refetch still
+blocks. The transaction holding the line then never gets its completion pass
+and no port request to the set gets in. The race that showed it was a
+ReadShared that finds the failure and a ReadUnique of another core that takes
+the line before the refetch starts.
+
+The completion pass writes the staged fill into the way with fresh check bits
+and leaves the tag entry, the directory and the PLRU alone. Words that a
+merged WriteBack or WriteClean wrote while the refetch was open are left out
+of that write.
 
 The request that found the failure is not answered yet. The deliver stage turns
 its data response into a NACK on MSHR 0, and the MSHRs wake it in the next

@@ -1324,13 +1324,14 @@ The following rules decide the cases around a refetch.
   transaction ends and then takes the line, even when the line is reserved
   for a waiting request, which keeps its turn behind the refetch. If that
   transaction reads the failed copy for its own request, the request is
-  repeated like the first reader. For example, core 1's ReadShared finds the failure in X
-  and core 0's ReadUnique of X takes the line before the refetch starts.
-  The read that found the failure has already recorded core 1 as a holder,
-  so core 1 sees a CleanInvalid snoop while its ReadShared is outstanding.
-  The ReadUnique then reads the failed copy and is repeated, the refetch
-  takes X, core 1's ReadShared merges onto it, and core 0's ReadUnique is
-  performed after the refetch. Both are answered OKAY after one memory read.
+  repeated like the first reader. For example, core 1's ReadShared finds the
+  failure in X and core 0's ReadUnique of X takes the line before the
+  refetch starts. The read that found the failure has already recorded core
+  1 as a holder, so core 1 sees a CleanInvalid snoop while its ReadShared is
+  outstanding. The ReadUnique then reads the failed copy and is repeated,
+  the refetch takes X, core 1's ReadShared is served from the refetched
+  line, and core 0's ReadUnique is performed after the refetch. Both are
+  answered OKAY after one memory read.
 * WriteBack, WriteClean and Evict merge into the refetch as into any
   transaction. The 64-bit words that a merged write covers keep the written
   data, and the refetch fills only the other words. A WriteBack or
