@@ -244,7 +244,7 @@ but do not fail it. The other known issues are:
 
 | issue | reason |
 |---|---|
-| refetch meeting two requests | a ReadShared and a ReadUnique from two cores that arrive together at a clean line with a data double-bit error can both stay unanswered (`test_refetch_race` round 1, on both builds, stopped by the progress assertion after 4,000 cycles); the cause has not been analysed |
+| refetch meeting two requests | a ReadShared and a ReadUnique from two cores that arrive together at a clean line with a data double-bit error hung (`test_refetch_race` round 1, on both builds), because the refetch was offered again every three cycles while the ReadUnique held the line and starved its completion. The refetch now waits for an MSHR to release a line, and the bank unit test `refetch_race` passes on both builds, but `test_refetch_race` has not been rerun on the fixed RTL |
 | write into a busy clean line | a WriteBack or WriteClean whose strobes cover whole 64-bit words but not the whole line, arriving while another transaction holds the clean line, is still written without the merge read, so a failed word it skips is not refetched and the line turns L2-dirty around it (bank unit test `refetch_busy_write`, where the waiting ReadShared gets SLVERR). A write with strobes inside a word takes the merge read on that path, but a failure it finds answers the write SLVERR and drops the owner's data (found by reading the RTL, no test). Neither can simply wait for a refetch, because the transaction holding the line may be waiting for that write and the refetch cannot start while the line is held, so the fix needs that transaction to refetch the line itself |
 | walker write-backs among request write-backs | `test_retire_write_priority` bounds the walker write-backs between the first and last request write-back by one per four request write-backs, which holds only if request write-backs wait all the time. The priority rule (AXI4 master section of the specification) orders only write-backs that wait at an arbiter. In the failing run (small build, seed 66) every one of the 256 walker AWs was granted with no request write-back waiting at its bank or at the master, so the RTL keeps the rule and the count of the test does not follow from it. The bound checkers of `fl2_victim` and `fl2_axi_master` check the rule at every grant and pass in that run and in the large build's run (66 walker AWs among 192). Neither in that run nor in four other retirement and maintenance tests probed on the small build did a walker AW wait for request AWs, so the four-pass turn is exercised only by the unit tests `dv/unit/axi` (master) and `dv/unit/victim` (bank) |
 | corrected copies | each bank keeps one corrected copy for its correction pass, so a line with a single-bit error found while the copy is taken is corrected on a later read |
