@@ -1,10 +1,9 @@
 // One bank: pipeline, directory, MSHRs, snoop engine, write-back buffer and arrays
 //
-// Every line of the bank's address slice is ordered here. Requests and internal passes
-// enter through the arbiter and flow through P0 (select, tag read, MSHR lookup), P1
-// (hit, directory, victim, data read), P2 (tag, data and MSHR updates) and P3 (data
-// delivery). Commits of new allocation masks are applied at a cycle with no victim
-// choice in P1 and reported done once no fill reserved under the old masks is left.
+// Every line of the bank's address slice is ordered here, in the pipeline from the input
+// arbiter to data delivery. Commits of new allocation masks are applied at a cycle with
+// no victim choice in P1 and reported done once no fill reserved under the old masks is
+// left.
 module fl2_bank
   import fl2_pkg::*;
   import fl2_bank_pkg::*;
@@ -92,39 +91,30 @@ module fl2_bank
   // Pipeline wiring
   pass_req_t pass_req;
   mshr_info_t pass_info;
-  logic [NUM_CORES-1:0] grant_port;
   logic grant_pass;
   logic grant_work;
-  logic [NUM_CORES-1:0] pick_port;
-  logic pick_pass;
-  logic pick_work;
   line_addr_t query_line;
   cam_t query_cam;
   logic p0_partial;
   logic p1_valid;
+  // Only a few fields of the P1 operation are read at this level
+  /* verilator lint_off UNUSEDSIGNAL */
   pipe_op_t p1_op;
-  line_data_t p1_data;
-  line_strb_t p1_strb;
-  cam_t p1_cam;
-  mshr_info_t p1_info;
-  logic p1_writes_data;
-  logic p1_alloc_wb;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic p1_lost;
   logic p2_valid;
   line_addr_t p2_line;
-  core_idx_t p2_port;
-  slot_idx_t p2_slot;
-  op_e p2_opcode;
   logic p2_partial;
-  logic p2_alloc_mshr;
-  logic p2_alloc_wb;
   logic [MSHR_COUNT_W-1:0] mshr_free;
   logic [2:0] mshr_free_over;
   mshr_idx_t mshr_free_idx;
   mshr_idx_t mshr_busy_idx;
+  line_strb_t mshr_cmd_strb;
   logic [WB_COUNT_W-1:0] wb_free;
   wb_idx_t wb_free_idx;
   logic staging_idle;
   line_data_t staging;
+  bank_errors_t errors;
 
   // Walker and scrubber work, the walker first
   work_req_t walk_req;
@@ -179,204 +169,18 @@ module fl2_bank
   line_addr_t walk_first;
   line_addr_t walk_last;
 
-  fl2_bank_arb u_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .enable(arr.init_done),
-      .hold_ports(commit_pending),
-      .port_valid(req.valid),
-      .port_req(req.req),
-      .pass_valid(pass_req.valid),
-      .pass_set(line_set(pass_req.line)),
-      .pass_alloc_wb(pass_req.may_alloc_wb),
-      .work_valid(work_req.valid),
-      .work_set(line_set(work_req.line)),
-      .work_alloc_wb(work_req.may_alloc_wb),
-      .p1_valid(p1_valid),
-      .p1_set(line_set(p1_op.line)),
-      .p1_wb_family(p1_op.pass == PASS_PORT && op_is_wb_family(p1_op.op)),
-      .p1_alloc_wb(p1_alloc_wb),
-      .p1_writes_data(p1_writes_data),
-      .p1_partial(p1_op.sparse),
-      .p2_valid(p2_valid),
-      .p2_set(line_set(p2_line)),
-      .p2_alloc_mshr(p2_alloc_mshr),
-      .p2_alloc_wb(p2_alloc_wb),
-      .p2_partial(p2_partial),
-      .mshr_free_over(mshr_free_over),
-      .wb_free(wb_free),
-      .staging_idle(staging_idle),
-      .pick_pass(pick_pass),
-      .pick_work(pick_work),
-      .pick_port(pick_port),
-      .grant_port(grant_port),
-      .grant_pass(grant_pass),
-      .grant_work(grant_work)
-  );
-
-  assign req.ready = grant_port;
-
-  fl2_bank_lookup u_lookup (
-      .clk(clk),
-      .rst_n(rst_n),
-      .grant_port(grant_port),
-      .grant_pass(grant_pass),
-      .grant_work(grant_work),
-      .pick_pass(pick_pass),
-      .pick_work(pick_work),
-      .pick_port(pick_port),
-      .port_req(req.req),
-      .pass_req(pass_req),
-      .work_req(work_req),
-      .pass_info(pass_info),
-      .query_line(query_line),
-      .query_cam(query_cam),
-      .tag_rd_en(arr.tag_rd_en),
-      .tag_rd_set(arr.tag_rd_set),
-      .p0_partial(p0_partial),
-      .p1_valid(p1_valid),
-      .p1_op(p1_op),
-      .p1_data(p1_data),
-      .p1_strb(p1_strb),
-      .p1_cam(p1_cam),
-      .p1_info(p1_info),
-      .p1_writes_data(p1_writes_data),
-      .p1_alloc_wb(p1_alloc_wb)
-  );
-
-  // Victim choice
-  set_idx_t plru_set;
-  way_mask_t plru_candidates;
-  way_idx_t plru_victim;
-  logic plru_touch;
-  set_idx_t plru_touch_set;
-  way_idx_t plru_touch_way;
-
-  fl2_plru u_plru (
-      .clk(clk),
-      .rst_n(rst_n),
-      .rd_set(plru_set),
-      .candidates(plru_candidates),
-      .victim(plru_victim),
-      .touch(plru_touch),
-      .touch_set(plru_touch_set),
-      .touch_way(plru_touch_way)
-  );
-
-  // P1 and P2
+  // Pipeline results for the MSHRs, the write-back buffer and the data array
   wb_alloc_t wb_alloc;
-  logic d_rsp_valid;
-  rsp_kind_e d_rsp_kind;
-  logic d_rsp_error;
-  logic d_rsp_shared;
-  mshr_idx_t d_rsp_mshr;
-  logic d_rsp_line;
-  logic d_self_wake;
-  logic d_read;
-  logic d_to_wb;
-  wb_idx_t d_wb_entry;
-  logic d_to_stage;
-  logic d_merge;
-  logic d_base_wb;
-  logic d_blend;
   logic wb_read;
   wb_idx_t wb_read_entry;
   logic wb_merge_pending;
   line_data_t wb_merge_line;
-  logic d_base_line;
-  line_data_t d_data;
-  line_strb_t d_strb;
-  bank_errors_t errors;
   logic pipe_data_en;
   logic pipe_data_we;
   logic [ROW_W-1:0] pipe_data_row;
   logic [ROW_W-1:0] pipe_data_write_row;
   word_mask_t pipe_data_word_mask;
   line_data_t pipe_data_wdata;
-  logic p1_lost;
-
-  fl2_bank_resolve #(
-      .BANK_ID(BANK_ID)
-  ) u_resolve (
-      .clk(clk),
-      .rst_n(rst_n),
-      .p0_valid(arr.tag_rd_en),
-      .p0_set(arr.tag_rd_set),
-      .p1_valid(p1_valid),
-      .p1_op(p1_op),
-      .p1_data(p1_data),
-      .p1_strb(p1_strb),
-      .p1_cam(p1_cam),
-      .p1_info(p1_info),
-      .p1_lost(p1_lost),
-      .tag_rd_raw(arr.tag_rd_raw),
-      .tag_rd_fixed(arr.tag_rd_fixed),
-      .tag_rd_single(arr.tag_rd_single),
-      .tag_rd_double(arr.tag_rd_double),
-      .mask_active(mask_active),
-      .retired(retired),
-      .retiring(retiring),
-      .walk_first(walk_first),
-      .walk_last(walk_last),
-      .work_mshrs(work_mshrs),
-      .p2_walk(p2_walk),
-      .p2_walk_revisit(p2_walk_revisit),
-      .plru_set(plru_set),
-      .plru_candidates(plru_candidates),
-      .plru_victim(plru_victim),
-      .plru_touch(plru_touch),
-      .plru_touch_set(plru_touch_set),
-      .plru_touch_way(plru_touch_way),
-      .tag_wr_en(arr.tag_wr_en),
-      .tag_wr_set(arr.tag_wr_set),
-      .tag_wr_row(arr.tag_wr_row),
-      .data_en(pipe_data_en),
-      .data_we(pipe_data_we),
-      .data_row(pipe_data_row),
-      .data_write_row(pipe_data_write_row),
-      .data_word_mask(pipe_data_word_mask),
-      .data_wdata(pipe_data_wdata),
-      .mshr_free_idx(mshr_free_idx),
-      .mshr_free_count(mshr_free),
-      .mshr_busy_idx(mshr_busy_idx),
-      .wb_free_idx(wb_free_idx),
-      .staging(staging),
-      .mshr_cmd(mshr_cmd),
-      .wb_alloc(wb_alloc),
-      .wb_read(wb_read),
-      .wb_read_entry(wb_read_entry),
-      .wb_merge_pending(wb_merge_pending),
-      .p2_valid(p2_valid),
-      .p2_line(p2_line),
-      .p2_port(p2_port),
-      .p2_slot(p2_slot),
-      .p2_opcode(p2_opcode),
-      .p2_partial(p2_partial),
-      .p2_alloc_mshr(p2_alloc_mshr),
-      .p2_alloc_wb(p2_alloc_wb),
-      .d_rsp_valid(d_rsp_valid),
-      .d_rsp_kind(d_rsp_kind),
-      .d_rsp_error(d_rsp_error),
-      .d_rsp_shared(d_rsp_shared),
-      .d_rsp_mshr(d_rsp_mshr),
-      .d_rsp_line(d_rsp_line),
-      .d_self_wake(d_self_wake),
-      .d_read(d_read),
-      .d_to_wb(d_to_wb),
-      .d_wb_entry(d_wb_entry),
-      .d_to_stage(d_to_stage),
-      .d_merge(d_merge),
-      .d_base_wb(d_base_wb),
-      .d_blend(d_blend),
-      .d_base_line(d_base_line),
-      .d_data(d_data),
-      .d_strb(d_strb),
-      .p1_victim_choice(p1_victim_choice),
-      .tag_single_event(errors.tag_single),
-      .tag_double_event(errors.tag_double)
-  );
-
-  // P3
   logic wb_line_write;
   wb_idx_t wb_line_entry;
   line_data_t wb_line_data;
@@ -391,54 +195,89 @@ module fl2_bank
   logic mshr_wake_valid;
   wake_t mshr_wake;
 
-  fl2_bank_deliver u_deliver (
+  fl2_bank_pipeline #(
+      .BANK_ID(BANK_ID)
+  ) u_pipeline (
       .clk(clk),
       .rst_n(rst_n),
-      .p2_port(p2_port),
-      .p2_slot(p2_slot),
-      .p2_opcode(p2_opcode),
-      .d_rsp_valid(d_rsp_valid),
-      .d_rsp_kind(d_rsp_kind),
-      .d_rsp_error(d_rsp_error),
-      .d_rsp_shared(d_rsp_shared),
-      .d_rsp_mshr(d_rsp_mshr),
-      .d_rsp_line(d_rsp_line),
-      .d_self_wake(d_self_wake),
-      .d_read(d_read),
-      .d_to_wb(d_to_wb),
-      .d_wb_entry(d_wb_entry),
-      .d_to_stage(d_to_stage),
-      .d_merge(d_merge),
-      .d_base_wb(d_base_wb),
-      .d_blend(d_blend),
-      .d_base_line(d_base_line),
-      .d_data(d_data),
-      .d_strb(d_strb),
-      .staging(staging),
-      .wb_line(wb_merge_line),
+      .req(req),
+      .rsp(rsp),
+      .wake_valid(mshr_wake_valid),
+      .wake(mshr_wake),
+      .enable(arr.init_done),
+      .hold_ports(commit_pending),
+      .pass_req(pass_req),
+      .pass_info(pass_info),
+      .work_req(work_req),
+      .grant_pass(grant_pass),
+      .grant_work(grant_work),
+      .query_line(query_line),
+      .query_cam(query_cam),
+      .p0_partial(p0_partial),
+      .p1_lost(p1_lost),
+      .tag_rd_en(arr.tag_rd_en),
+      .tag_rd_set(arr.tag_rd_set),
+      .tag_rd_raw(arr.tag_rd_raw),
+      .tag_rd_fixed(arr.tag_rd_fixed),
+      .tag_rd_single(arr.tag_rd_single),
+      .tag_rd_double(arr.tag_rd_double),
+      .tag_wr_en(arr.tag_wr_en),
+      .tag_wr_set(arr.tag_wr_set),
+      .tag_wr_row(arr.tag_wr_row),
+      .data_en(pipe_data_en),
+      .data_we(pipe_data_we),
+      .data_row(pipe_data_row),
+      .data_write_row(pipe_data_write_row),
+      .data_word_mask(pipe_data_word_mask),
+      .data_wdata(pipe_data_wdata),
       .data_rdata(arr.data_rdata),
       .data_rd_single(arr.data_rd_single),
       .data_rd_double(arr.data_rd_double),
       .read_clean(read_clean),
-      .rsp_valid(rsp.valid),
-      .rsp(rsp.rsp),
+      .mask_active(mask_active),
+      .retired(retired),
+      .retiring(retiring),
+      .p1_victim_choice(p1_victim_choice),
+      .walk_first(walk_first),
+      .walk_last(walk_last),
+      .work_mshrs(work_mshrs),
+      .p2_walk(p2_walk),
+      .p2_walk_revisit(p2_walk_revisit),
+      .p1_valid(p1_valid),
+      .p1_op(p1_op),
+      .p2_valid(p2_valid),
+      .p2_line(p2_line),
+      .p2_partial(p2_partial),
+      .mshr_free(mshr_free),
+      .mshr_free_over(mshr_free_over),
+      .mshr_free_idx(mshr_free_idx),
+      .mshr_busy_idx(mshr_busy_idx),
+      .staging_idle(staging_idle),
+      .staging(staging),
+      .mshr_cmd(mshr_cmd),
+      .mshr_cmd_strb(mshr_cmd_strb),
       .self_wake_valid(self_wake_valid),
       .self_wake_ports(self_wake_ports),
-      .wb_write(wb_line_write),
-      .wb_write_entry(wb_line_entry),
-      .wb_write_data(wb_line_data),
-      .wb_write_failed(wb_line_failed),
       .stage_write(stage_write),
       .stage_write_data(stage_write_data),
       .stage_write_error(stage_write_error),
+      .wb_free(wb_free),
+      .wb_free_idx(wb_free_idx),
+      .wb_merge_line(wb_merge_line),
+      .wb_alloc(wb_alloc),
+      .wb_read(wb_read),
+      .wb_read_entry(wb_read_entry),
+      .wb_merge_pending(wb_merge_pending),
+      .wb_line_write(wb_line_write),
+      .wb_line_entry(wb_line_entry),
+      .wb_line_data(wb_line_data),
+      .wb_line_failed(wb_line_failed),
+      .tag_single_event(errors.tag_single),
+      .tag_double_event(errors.tag_double),
       .data_single_event(errors.data_single),
       .data_double_event(errors.data_double),
       .refetch_event(refetch_event)
   );
-
-  // Repeats are woken by the MSHRs in a free wake-up cycle
-  assign rsp.wake_valid = mshr_wake_valid;
-  assign rsp.wake = mshr_wake;
 
   // MSHRs, snoops and write-backs
   logic [NUM_MSHRS-1:0] snoop_done;
@@ -481,7 +320,7 @@ module fl2_bank
       .pass_req(pass_req),
       .pass_info(pass_info),
       .cmd(mshr_cmd),
-      .cmd_strb(d_strb),
+      .cmd_strb(mshr_cmd_strb),
       .wb_free_idx(wb_free_idx),
       .stage_write(stage_write),
       .stage_write_data(stage_write_data),
