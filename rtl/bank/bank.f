@@ -9,6 +9,8 @@ fl2_bank_update.sv
 fl2_bank_resolve.sv
 fl2_bank_deliver.sv
 fl2_bank_pipeline.sv
+fl2_mshr_lookup.sv
+fl2_mshr_pass.sv
 fl2_mshr_entries.sv
 fl2_mshr_stage.sv
 fl2_mshr.sv

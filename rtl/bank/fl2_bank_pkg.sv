@@ -74,6 +74,24 @@ package fl2_bank_pkg;
     return op inside {OP_CLEAN_SHARED, OP_CLEAN_INVALID};
   endfunction
 
+  // Round-robin pick over the MSHRs: the lowest request at or above the pointer, else the
+  // lowest of all. Masking the requests instead of rotating them keeps the pick two
+  // priority encoders deep, which matters on the pass offer that the arbiter waits for.
+  function automatic mshr_idx_t mshr_round_robin(logic [NUM_MSHRS-1:0] requests,
+                                                 mshr_idx_t pointer);
+    logic [NUM_MSHRS-1:0] upper;
+    mshr_idx_t lowest_upper;
+    mshr_idx_t lowest;
+    upper = requests & ({NUM_MSHRS{1'b1}} << pointer);
+    lowest_upper = '0;
+    lowest = '0;
+    for (int m = int'(NUM_MSHRS) - 1; m >= 0; m--) begin
+      if (upper[m]) lowest_upper = mshr_idx_t'(m);
+      if (requests[m]) lowest = mshr_idx_t'(m);
+    end
+    return (upper != '0) ? lowest_upper : lowest;
+  endfunction
+
   // Pipeline operation
   typedef enum logic [2:0] {
     PASS_PORT = 3'd0,

@@ -1,4 +1,4 @@
-// MSHR entries of one bank: line CAM, fills, waiters and wake-ups
+// MSHR entries of one bank: entry state, fills, waiters and wake-ups
 //
 // Each MSHR holds one line for one transaction, the (set, way) it occupies or has
 // reserved and, during an eviction, the victim line. Requests that find the line busy
@@ -131,265 +131,76 @@ module fl2_mshr_entries
   logic [NUM_MSHRS-1:0] way_wake_due;
   logic [NUM_MSHRS-1:0] walk_kept;
 
-  // Lookup
-  always_comb begin
-    query_cam = '0;
-    for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
-      if (state[m] != M_FREE && line[m] == query_line) begin
-        query_cam.line_hit = 1'b1;
-        query_cam.line_idx = mshr_idx_t'(m);
-        query_cam.line_reserved = state[m] == M_RESERVED;
-        query_cam.line_mergeable = state[m] == M_ACTIVE && miss[m] && !fill_error[m]
-            && (op[m] inside {OP_READ_SHARED, OP_READ_NOSNOOP});
-        query_cam.line_refetch = refetch[m];
-        query_cam.reserved_ports = reserved_ports[m];
-        query_cam.error_ports = error_ports[m];
-      end
-      if (state[m] == M_ACTIVE && victim[m] && victim_tag[m] == line_tag(
-              query_line
-          ) && line_set(
-              line[m]
-          ) == line_set(
-              query_line
-          )) begin
-        query_cam.victim_hit = 1'b1;
-        query_cam.victim_idx = mshr_idx_t'(m);
-        query_cam.victim_wb  = victim_wb_idx[m];
-      end
-      if (state[m] != M_FREE && way_valid[m] && line_set(line[m]) == line_set(query_line)) begin
-        query_cam.set_ways[way[m]] = 1'b1;
-        if (!query_cam.set_any) begin
-          query_cam.set_any = 1'b1;
-          query_cam.set_idx = mshr_idx_t'(m);
-        end
-      end
-      if (walk_kept[m] && line[m] == query_line) begin
-        query_cam.line_walk = 1'b1;
-      end
-      if (walk_kept[m] && line_set(line[m]) == line_set(query_line)) begin
-        if (way_valid[m]) query_cam.walk_ways[way[m]] = 1'b1;
-        query_cam.walk_idx = mshr_idx_t'(m);
-        query_cam.walk_way = way[m];
-      end
-    end
-  end
+  // Line CAM and free entries
+  fl2_mshr_lookup u_lookup (
+      .query_line(query_line),
+      .query_cam(query_cam),
+      .cmd_valid(cmd.cmd != MCMD_NONE),
+      .cmd_idx(cmd.idx),
+      .state(state),
+      .op(op),
+      .line(line),
+      .way(way),
+      .way_valid(way_valid),
+      .miss(miss),
+      .victim(victim),
+      .victim_tag(victim_tag),
+      .victim_wb_idx(victim_wb_idx),
+      .fill_error(fill_error),
+      .refetch(refetch),
+      .reserved_ports(reserved_ports),
+      .error_ports(error_ports),
+      .walk_kept(walk_kept),
+      .free_count(free_count),
+      .free_over(free_over),
+      .free_idx(free_idx),
+      .busy_idx(busy_idx),
+      .fill_pending(fill_pending)
+  );
 
-  // Free entries. The arbiter only asks whether more entries are free than its requests
-  // in P1 and P2 need, at most two, so it gets counts saturated at three, which settle
-  // sooner than the full count.
-  function automatic logic [1:0] add_saturated(logic [1:0] a, logic [1:0] b);
-    logic [2:0] sum;
-    sum = 3'(a) + 3'(b);
-    return (sum > 3'd3) ? 2'd3 : sum[1:0];
-  endfunction
-
-  logic [1:0] free_tree[2*NUM_MSHRS-1];
-
-  always_comb begin
-    for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
-      free_tree[NUM_MSHRS-1+m] = {1'b0, state[m] == M_FREE};
-    end
-    for (int m = int'(NUM_MSHRS) - 2; m >= 0; m--) begin
-      free_tree[m] = add_saturated(free_tree[2*m+1], free_tree[2*m+2]);
-    end
-    for (int unsigned k = 0; k < 3; k++) begin
-      free_over[k] = free_tree[0] > 2'(k);
-    end
-  end
-
-  always_comb begin
-    free_count = '0;
-    free_idx   = '0;
-    for (int m = int'(NUM_MSHRS) - 1; m >= 0; m--) begin
-      if (state[m] == M_FREE) begin
-        free_idx = mshr_idx_t'(m);
-      end
-    end
-    for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
-      free_count += MSHR_COUNT_W'(state[m] == M_FREE);
-    end
-  end
-
-  always_comb begin
-    // The MSHR that P2 updates now may be freed by it, so it is never the one named
-    busy_idx = '0;
-    for (int m = int'(NUM_MSHRS) - 1; m >= 0; m--) begin
-      if (state[m] != M_FREE && !(cmd.cmd != MCMD_NONE && cmd.idx == mshr_idx_t'(m))) begin
-        busy_idx = mshr_idx_t'(m);
-      end
-    end
-    for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
-      fill_pending[m] = state[m] == M_ACTIVE && miss[m];
-    end
-  end
-
-  // Readiness
-  logic [NUM_MSHRS-1:0] ready;
-  logic [NUM_MSHRS-1:0] buffered;
-  logic [NUM_MSHRS-1:0] needs_stage;
-  logic [NUM_MSHRS-1:0] set_blocked;
-  logic [NUM_MSHRS-1:0] merge_pending;
-
-  always_comb begin
-    for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
-      logic fill_done;
-      merge_pending[m] = stage_merging && stage_mshr == mshr_idx_t'(m) && !stage_merge.standalone;
-      fill_done = !miss[m] || fill_last[m];
-      ready[m] = state[m] == M_ACTIVE && !merge[m] && !pass_busy[m] && snoop_done[m]
-          && !merge_pending[m] && fill_done && !(clean_wait[m] && !clean_written[m])
-          && !(drain[m] && ar_hold[m]);
-      buffered[m] = miss[m] ? !fill_error[m] : snoop_result[m].line_data;
-      needs_stage[m] = buffered[m] && !clean_written[m] && !clean_wait[m]
-          && op[m] != OP_MAKE_INVALID;
-      set_blocked[m] = (p1_valid && p1_set == line_set(line[m])) ||
-          (p2_valid && p2_set == line_set(line[m]));
-    end
-  end
-
-  // Round-robin pick: the lowest request at or above the pointer, else the lowest of all.
-  // Masking the requests instead of rotating them keeps the pick two priority encoders
-  // deep, which matters on the pass offer that the arbiter waits for.
-  function automatic mshr_idx_t round_robin(logic [NUM_MSHRS-1:0] requests, mshr_idx_t pointer);
-    logic [NUM_MSHRS-1:0] upper;
-    mshr_idx_t lowest_upper;
-    mshr_idx_t lowest;
-    upper = requests & ({NUM_MSHRS{1'b1}} << pointer);
-    lowest_upper = '0;
-    lowest = '0;
-    for (int m = int'(NUM_MSHRS) - 1; m >= 0; m--) begin
-      if (upper[m]) lowest_upper = mshr_idx_t'(m);
-      if (requests[m]) lowest = mshr_idx_t'(m);
-    end
-    return (upper != '0) ? lowest_upper : lowest;
-  endfunction
-
-  // Internal pass candidate. The round-robin pick of a plain completion is made a cycle
-  // ahead from registers and checked again against the entry when it is offered, because
-  // a pick over every entry in the same cycle would sit on the path through the arbiter
-  // into the tag RAM address. A pick that no longer holds is dropped for that cycle.
-  logic [NUM_MSHRS-1:0] plain_ready;
-  logic [NUM_MSHRS-1:0] plain_granted;
-  mshr_idx_t plain_next;
-  mshr_idx_t plain_idx;
-  logic plain_picked;
-  logic plain_any;
-  mshr_idx_t pass_pointer;
-
-  assign plain_ready = ready & ~needs_stage & ~set_blocked;
-
-  always_comb begin
-    plain_granted = '0;
-    if (grant_pass) begin
-      plain_granted[pass_req.mshr] = 1'b1;
-    end
-  end
-
-  assign plain_next = round_robin(plain_ready & ~plain_granted, pass_pointer);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      plain_picked <= 1'b0;
-      plain_idx <= '0;
-    end else begin
-      plain_picked <= (plain_ready & ~plain_granted) != '0;
-      plain_idx <= plain_next;
-    end
-  end
-
-  assign plain_any = plain_picked && plain_ready[plain_idx];
-
-  logic merge_offer;
-  logic loaded_offer;
-  logic blend_offer;
-  logic stage_offer;
-
-  // Snoop data staged for an MSHR that writes have merged into is first blended with
-  // the written bytes from the array, because the writes are newer than the snoop data
-  assign merge_offer = stage_merged && !stage_busy && !set_blocked[stage_mshr];
-  assign loaded_offer = stage_loaded && !pass_busy[stage_mshr] && !set_blocked[stage_mshr];
-  assign blend_offer = loaded_offer && !miss[stage_mshr] && written[stage_mshr] != '0
-      && !blended[stage_mshr];
-  assign stage_offer = merge_offer || loaded_offer;
-
-  // Both candidates are read out in full, so the offer only picks between them at the end
-  function automatic pass_req_t entry_pass(mshr_idx_t m);
-    pass_req_t req;
-    req = '0;
-    req.mshr = m;
-    req.line = line[m];
-    req.op = op[m];
-    req.port = port[m];
-    req.slot = slot[m];
-    req.written = written[m];
-    return req;
-  endfunction
-
-  function automatic mshr_info_t entry_info(mshr_idx_t m);
-    mshr_info_t info;
-    info = '0;
-    info.way = way[m];
-    info.miss = miss[m];
-    info.fill_error = fill_error[m];
-    info.prep = prep[m];
-    info.refetch = refetch[m];
-    info.drain = drain[m];
-    info.clean_written = clean_written[m];
-    info.rewritten = rewritten[m];
-    info.snooped = snoop_result[m].snooped;
-    info.kept = snoop_result[m].kept;
-    info.passed_dirty = snoop_result[m].passed_dirty;
-    return info;
-  endfunction
-
-  pass_req_t  stage_pass;
-  pass_req_t  plain_pass;
-  mshr_info_t stage_info;
-  mshr_info_t plain_info;
-
-  assign stage_pass = entry_pass(stage_mshr);
-  assign plain_pass = entry_pass(plain_idx);
-  assign stage_info = entry_info(stage_mshr);
-  assign plain_info = entry_info(plain_idx);
-
-  always_comb begin
-    pass_req  = stage_offer ? stage_pass : plain_pass;
-    pass_info = stage_offer ? stage_info : plain_info;
-    if (merge_offer) begin
-      pass_req.valid = 1'b1;
-      pass_req.pass = PASS_MERGE;
-      pass_req.writes_data = 1'b1;
-      pass_req.op = stage_merge.op;
-      pass_req.port = stage_merge.port;
-      pass_req.slot = stage_merge.slot;
-      pass_info.merge_error = stage_error;
-      pass_info.standalone = stage_merge.standalone;
-    end else if (blend_offer) begin
-      pass_req.valid = 1'b1;
-      pass_req.pass  = PASS_BLEND;
-    end else if (loaded_offer) begin
-      pass_req.valid = 1'b1;
-      pass_req.pass = PASS_COMPLETE;
-      pass_req.writes_data = 1'b1;
-      pass_req.may_alloc_wb = op_is_clean(stage_pass.op);
-    end else if (plain_any) begin
-      pass_req.valid = 1'b1;
-      pass_req.pass = PASS_COMPLETE;
-      pass_req.may_alloc_wb = op_is_clean(plain_pass.op) && !plain_info.clean_written;
-    end
-    pass_info.buffered = loaded_offer && !merge_offer;
-  end
-
-  // Staging loader
-  logic [NUM_MSHRS-1:0] load_ready;
-  logic load_any;
-  mshr_idx_t load_idx;
-
-  assign load_ready = ready & needs_stage;
-  assign load_any = load_ready != '0;
-  assign load_idx = round_robin(load_ready, pass_pointer);
-
-  assign load_request = load_any;
-  assign load_mshr = load_idx;
+  // Internal pass offers and staging loads
+  fl2_mshr_pass u_pass (
+      .clk(clk),
+      .rst_n(rst_n),
+      .p1_valid(p1_valid),
+      .p1_set(p1_set),
+      .p2_valid(p2_valid),
+      .p2_set(p2_set),
+      .grant_pass(grant_pass),
+      .pass_req(pass_req),
+      .pass_info(pass_info),
+      .stage_mshr(stage_mshr),
+      .stage_loaded(stage_loaded),
+      .stage_merging(stage_merging),
+      .stage_merged(stage_merged),
+      .stage_busy(stage_busy),
+      .stage_error(stage_error),
+      .stage_merge(stage_merge),
+      .load_request(load_request),
+      .load_mshr(load_mshr),
+      .snoop_done(snoop_done),
+      .snoop_result(snoop_result),
+      .state(state),
+      .op(op),
+      .port(port),
+      .slot(slot),
+      .line(line),
+      .way(way),
+      .miss(miss),
+      .ar_hold(ar_hold),
+      .fill_last(fill_last),
+      .fill_error(fill_error),
+      .prep(prep),
+      .refetch(refetch),
+      .drain(drain),
+      .merge(merge),
+      .clean_wait(clean_wait),
+      .clean_written(clean_written),
+      .rewritten(rewritten),
+      .written(written),
+      .blended(blended),
+      .pass_busy(pass_busy)
+  );
 
   // Retirement and wake-up. The ingress replays every request of a woken port that was
   // NACKed on this MSHR, whatever the reason for the wake, so a woken port also stops
@@ -509,7 +320,7 @@ module fl2_mshr_entries
   end
 
   assign ar_any  = ar_want != '0;
-  assign ar_pick = round_robin(ar_want, ar_pointer);
+  assign ar_pick = mshr_round_robin(ar_want, ar_pointer);
 
   assign ar_load = ar_any && (!ar_valid || ar_ready);
 
@@ -576,7 +387,6 @@ module fl2_mshr_entries
       wake_valid <= 1'b0;
       wake <= '0;
       wake_pointer <= '0;
-      pass_pointer <= '0;
       ar_pointer <= '0;
       ar_valid <= 1'b0;
     end else begin
@@ -590,7 +400,6 @@ module fl2_mshr_entries
       end
       if (grant_pass && pass_req.pass inside {PASS_COMPLETE, PASS_BLEND}) begin
         pass_busy[pass_req.mshr] <= 1'b1;
-        pass_pointer <= pass_req.mshr + mshr_idx_t'(1);
       end
 
       // Memory reads
