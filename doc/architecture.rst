@@ -50,8 +50,8 @@ Units
      - Merges the snoops of every bank onto AC, routes CR and CD back, holds
        snoops to lines the core may not be snooped on yet
    * - Bank pipeline
-     - bank, bank_pkg, bank_arb, bank_lookup, bank_resolve, bank_match,
-       bank_decide, bank_update, bank_deliver, plru, dir
+     - bank, bank_pkg, bank_pipeline, bank_arb, bank_lookup, bank_resolve,
+       bank_match, bank_decide, bank_update, bank_deliver, plru, dir
      - one per bank
      - Arbitration, P0 to P3, same-set blocking, directory next state,
        victim choice within the allowed ways, responses, mask commit,
@@ -61,7 +61,7 @@ Units
      - one per bank
      - Visits of a retirement or maintenance walk, pacing, revisits
    * - MSHR tracker
-     - mshr, mshr_entries, mshr_stage
+     - mshr, mshr_entries, mshr_lookup, mshr_pass, mshr_stage
      - one per bank
      - Line CAM, one transaction per line, merged readers, waiters and
        wake-ups, way reservations, line buffer and staging register
@@ -258,9 +258,10 @@ data RAM read, and ``fl2_bank_decide`` makes the directory decision from the
 entry it found. ``fl2_bank_update`` registers the decision and drives the
 arrays, the MSHR command and the write-back allocation from it. It also keeps
 the failed sets and the corrected tag row that P1 reads. The three are wired
-together in ``fl2_bank_resolve``. ``fl2_bank`` holds the stages together
-with the MSHRs, the snoop engine, the write-back buffer and the array
-controller, and applies mask commits.
+together in ``fl2_bank_resolve``. ``fl2_bank_pipeline`` holds the arbiter
+and the stages from P0 to P3. ``fl2_bank`` joins the pipeline with the
+MSHRs, the snoop engine, the write-back buffer, the way walker, the
+scrubber and the array controller, and applies mask commits.
 
 The data RAM is used at most once per operation. Every operation in P1 reads
 the hit or victim way, and P3 uses the data only when the registered
@@ -451,9 +452,13 @@ again without waiting in line.
 Fill beats and CD data land in the line buffer, one 128-bit beat per cycle.
 A 512-bit staging register per bank gathers the line, and one completion pass
 then writes the data array, the tag entry and the requester's read slot.
-``fl2_mshr`` wires two parts together. ``fl2_mshr_entries`` holds the CAM,
-the entries, the waiters, the wake-ups, the pass offers and the memory reads,
-and ``fl2_mshr_stage`` holds the line buffer and the staging register.
+``fl2_mshr`` wires two parts together. ``fl2_mshr_entries`` holds the
+entries, the waiters, the wake-ups and the memory reads, and
+``fl2_mshr_stage`` holds the line buffer and the staging register. Two
+submodules of ``fl2_mshr_entries`` read the entries without writing them.
+``fl2_mshr_lookup`` is the line CAM with the free-entry counts, and
+``fl2_mshr_pass`` makes the pass offers and asks the staging register for
+lines.
 
 A completion pass with nothing in the staging register is picked round-robin
 a cycle before it is offered, and the pick is checked again against the

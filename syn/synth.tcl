@@ -31,8 +31,9 @@ yosys hierarchy -check -top fl2_top
 # ABC cannot restructure a decision across unit ports, which the flat layout flow does.
 # The register block takes the configuration bus through two modports, and the slang
 # frontend then inlines it into fl2_top, so it is mapped with the top level.
-# Leaf modules (SECDED, pickers, RAM wrappers) are dissolved into their parents, and
-# -hieropt still carries constants and unused outputs across the unit boundaries.
+# Leaf modules (SECDED, pickers, RAM wrappers, the MSHR lookup and pass offers) and the
+# bank pipeline, which only groups units, are dissolved into their parents, and -hieropt
+# still carries constants and unused outputs across the unit boundaries.
 foreach unit $units {
   yosys setattr -mod -set keep_hierarchy 1 "${unit}\$*"
 }

@@ -252,7 +252,6 @@ but do not fail it. The other known issues are:
 | wake-up of a miss waiting for a way | such a miss is woken by any release in its set, except while its port has another request waiting on the same MSHR for that MSHR's line (a line waiter, a merged reader or a WriteNoSnoop being prepared); it then waits for that MSHR to end, which can be a whole memory read longer (found by the bank unit random tests) |
 | order of a CR against a later write of the same core | the ingress holds a write back until the bank has taken every CR its core gave up to the write's AW, and the ingress checker asserts the rule (`cr_before_write`) in every test. Because the banks take every CR in the cycle after its handshake, no top-level test makes a write wait longer than one cycle for a CR, so only the ingress unit test (`CR order`, with the bank model holding the CR) exercises a long wait |
 | `test_commit_stall` on the large build | its reads complete up to 888 cycles later with commits than without, but that is not a stall. Hits and misses are the same in both runs. The workload asks 1.2 memory R beats per cycle, more than the channel carries, so reads queue in the memory model, which answers the due reads in random order, and one ID per core makes every read wait for the older ones. The first difference is one memory AR issued a cycle later, after which the order of every later memory response changes. `test_commit_stall_same_traffic` measures the stall itself |
-| file size | `fl2_bank.sv` has about 690 lines that are not blank or comments, past the guide of about 600 lines of logic, most of them instance connections of the bank's units; it has not been split |
 | depth of the formal proofs | `bmc` proves the properties for the first 36 cycles after reset only, which holds the first read of the watched byte and a first handover between the cores but nothing longer; single writer and inclusion have no unbounded proof (PDR on each of them timed out at its 15-minute limit with about nine frames open); the cover statements of the harness are run by no task, because the smtbmc cover task never finished |
 | formal proofs and the current RTL | `bmc` and the reach tasks ran on the RTL of main `55c540d` and have not been rerun since, so the bank changes merged after it (write-back priority, walker waits, the refetch) are not covered by them; the walk passed on `c4098a0` |
 | progress bound of the formal build | 128 cycles in the Performance limits of the specification, not proved, because the bounded run stops at 36 cycles and no unbounded engine has closed; only the walk checks it (longest request 78 cycles) |
