@@ -1,8 +1,9 @@
 // Single and double-bit data errors planted between phases of use case 1 traffic
 
   // A resident line whose outcome the shadow memory can predict: no L1 holds it dirty,
-  // every byte has a known value and nothing is pending. It is L2-dirty exactly when
-  // memory differs from that value.
+  // every byte has a known value and nothing is pending. The bank may mark a line L2-dirty
+  // after a write that left its bytes as they were, so the outcome follows the dirty bit of
+  // the tag entry, and only a clean entry over stale memory is an error.
   function automatic bit flips_candidate(addr_t addr, output int way, output bit dirty);
     line_addr_t line;
     tag_entry_t entry;
@@ -14,13 +15,47 @@
       if (l1[c].get_state(line) inside {L1_UD, L1_SD}) return 1'b0;
     end
     if (!l2_lookup(addr, entry, way)) return 1'b0;
-    dirty = u_mem.read_line(line) != shadow.value[line];
-    if (entry.dirty != dirty) begin
-      tb_error($sformatf("line %08h is %0s in the L2 but memory %0s its latest value", addr,
-                         entry.dirty ? "dirty" : "clean", dirty ? "lacks" : "holds"));
+    dirty = entry.dirty;
+    if (!dirty && u_mem.read_line(line) != shadow.value[line]) begin
+      tb_error($sformatf("line %08h is clean in the L2 and no L1 holds it dirty, but memory lacks its latest value",
+                         addr));
       return 1'b0;
     end
     return 1'b1;
+  endfunction
+
+  // With nothing in flight, memory may differ from the latest value of a line only while
+  // an L1 or the L2 holds the line dirty
+  function automatic int unsigned flips_check_memory(string when);
+    line_addr_t line;
+    line_strb_t known;
+    line_data_t mask;
+    tag_entry_t entry;
+    int way;
+    bit dirty_above;
+    int unsigned stale;
+    stale = 0;
+    foreach (gen_lines[i]) begin
+      line = addr_line(gen_lines[i]);
+      if (!shadow.known(line) || shadow.pending(line) || u_mem.line_lost(line)) continue;
+      known = shadow.defined[line];
+      mask = strb_to_mask(known);
+      if ((u_mem.read_line(line) & mask) == (shadow.value[line] & mask)) continue;
+      stale++;
+      dirty_above = 1'b0;
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (l1[c].get_state(line) inside {L1_UD, L1_SD}) dirty_above = 1'b1;
+      end
+      if (dirty_above) continue;
+      if (!l2_lookup(line_base(line), entry, way)) begin
+        tb_error($sformatf("%s: line %08h is in no cache and memory lacks its latest value",
+                           when, line_base(line)));
+      end else if (!entry.dirty) begin
+        tb_error($sformatf("%s: line %08h is clean in the L2 (way %0d), no L1 holds it dirty, and memory lacks its latest value",
+                           when, line_base(line), way));
+      end
+    end
+    return stale;
   endfunction
 
   // Memory reads of lines that are valid in the L2 when the read goes out are refetches.
@@ -106,6 +141,7 @@
     int unsigned corrected;
     int unsigned reads_before;
     int unsigned uncorrectable;
+    int unsigned stale;
     logic [31:0] count;
     fl2_tb_req req;
     string what;
@@ -124,11 +160,13 @@
     pool_conflict(NUM_BANKS, NUM_WAYS + 2);
     corrected = 0;
     uncorrectable = 0;
+    stale = 0;
     flips_watch = 1'b1;
 
     for (int phase = 0; phase < PHASES; phase++) begin
       run_generators();
       wait_quiet();
+      stale += flips_check_memory($sformatf("phase %0d", phase));
 
       // Plants the traffic left alone are read once, so every one is decoded
       foreach (planted[i]) begin
@@ -172,6 +210,7 @@
                         gen_lines[random_range(0, gen_lines.size() - 1)]);
       end
       wait_quiet();
+      stale += flips_check_memory($sformatf("phase %0d after the cleans", phase));
 
       // Single and double-bit errors in clean and L2-dirty lines
       planted.delete();
@@ -215,9 +254,10 @@
       errlog_clear();
     end
 
-    $display("random flips: %0d corrected and %0d uncorrectable errors logged", corrected,
-             uncorrectable);
+    $display("random flips: %0d corrected and %0d uncorrectable errors logged, %0d lines found with stale memory under a dirty copy",
+             corrected, uncorrectable, stale);
     tb_check(corrected > 0, "no single-bit error was logged");
+    tb_check(stale > 0, "memory never lagged a dirty copy, so the memory check compared nothing");
     scenario_require("clean line with a double-bit error", 2);
     scenario_require("clean double-bit line refetched", 1);
     scenario_require("clean line with a single-bit error", 1);
