@@ -369,7 +369,7 @@ tests run on the large and small builds but not on ``large_nobackdoor``.
      - ``test_ecc_double_dirty``, ``bank:data_double_error``
      - ``fl2_bank_cov.cover_data_double_dirty``
    * - Partial write onto a failed word
-     - ``test_partial_write_ecc``
+     - ``test_partial_write_ecc``, ``test_refetch_busy_write``
      - ``fl2_bank_decide_cov.cover_merge_double_error``
    * - Dirty line lost on eviction, walk or clean
      - ``test_evict_double_dirty``, ``test_retire_double_dirty``,

@@ -658,6 +658,8 @@ package fl2_tb_pkg;
     line_strb_t strb;
     bit via_make_unique = 1'b0;
     bit read_unique = 1'b0;
+    // A test that knows which bytes the L1 changed may write back only those
+    line_strb_t back_strb = '1;
     logic [7:0] len = 8'd3;
     logic [2:0] size = 3'd4;
     logic [1:0] burst = BURST_INCR;
@@ -1731,13 +1733,13 @@ package fl2_tb_pkg;
         TX_WRITE_BACK: begin
           txn.pre_state = current;
           txn.wline = data[req.line];
-          txn.wstrb_line = '1;
+          txn.wstrb_line = req.back_strb;
           set_state(req.line, L1_I);
         end
         TX_WRITE_CLEAN: begin
           txn.pre_state = current;
           txn.wline = data[req.line];
-          txn.wstrb_line = '1;
+          txn.wstrb_line = req.back_strb;
         end
         TX_EVICT: set_state(req.line, L1_I);
         TX_WRITE_NOSNOOP: begin

@@ -595,6 +595,7 @@
   `include "test_clean_double_evict.svh"
   `include "test_clean_double_walk.svh"
   `include "test_ecc_random_flips.svh"
+  `include "test_refetch_busy_write.svh"
 
   // Dispatch, one process per test
   `FL2_TEST(test_ecc_single_data)
@@ -622,3 +623,4 @@
   `FL2_TEST(test_clean_double_evict)
   `FL2_TEST(test_clean_double_walk)
   `FL2_TEST(test_ecc_random_flips)
+  `FL2_TEST(test_refetch_busy_write)
