@@ -16,7 +16,7 @@ export TMPDIR := /tmp
 
 $(shell mkdir -p $(BUILD_DIR)/unit-logs)
 
-.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top soak model synth perf-latency perf-bandwidth perf-stream perf-commit perf-retire mutants coverage formal formal-walk formal-unbounded help
+.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top soak model synth perf-latency perf-bandwidth perf-stream perf-commit perf-retire mutants coverage formal formal-walk formal-walk-state formal-unbounded help
 
 all: lint elab test
 
@@ -35,6 +35,7 @@ help:
 	@echo "make model  Murphi protocol models (not part of CI)"
 	@echo "make formal SymbiYosys proofs of the coherence invariants on the formal build (not part of CI)"
 	@echo "make formal-walk     the proof harness driven at random in Verilator (part of make formal)"
+	@echo "make formal-walk-state the walk that leaves the start state of the bmc_walk task"
 	@echo "make formal-unbounded PDR attempts at single writer and inclusion (do not close yet)"
 	@echo "make synth  full-size synthesis of the large build and slow-corner timing (not part of CI)"
 
@@ -115,6 +116,8 @@ FORMAL_UNBOUNDED_TASKS ?= pdr_single_writer pdr_inclusion
 FORMAL_DIR := $(abspath $(BUILD_DIR))/formal
 
 FORMAL_WALK_SEEDS ?= 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16 17 18 19 20
+FORMAL_STATE_SEED ?= 1
+FORMAL_STATE_CYCLES ?= 2000
 
 define run_sby_tasks
 	@mkdir -p $(FORMAL_DIR)
@@ -130,7 +133,7 @@ define run_sby_tasks
 	exit $$failed
 endef
 
-formal: formal-walk
+formal: formal-walk formal-walk-state
 	$(call run_sby_tasks,$(FORMAL_TASKS))
 
 # Unbounded attempts, kept out of make formal because they do not close yet
@@ -154,6 +157,20 @@ formal-walk:
 	  fi; \
 	done; \
 	exit $$failed
+
+# The start state of bmc_walk: a walk of the formal build with its fixed tag, stopped at the
+# first contended cycle after FORMAL_STATE_CYCLES and written out as a Yosys witness
+formal-walk-state:
+	@mkdir -p $(FORMAL_DIR)/walk_state
+	cd dv/formal && verilator --binary --assert -Wno-fatal -Wno-lint -Wno-style \
+	  --top-module fl2_fv_walk -GFIXED_TAG=1 -Mdir $(FORMAL_DIR)/walk_state -F fl2_fv.f \
+	  fl2_fv_walk.sv -j 2 > $(FORMAL_DIR)/walk_state/build.log 2>&1 || \
+	  { tail -20 $(FORMAL_DIR)/walk_state/build.log; exit 1; }
+	@rm -f $(FORMAL_DIR)/walk_state.yw
+	@$(FORMAL_DIR)/walk_state/Vfl2_fv_walk +seed=$(FORMAL_STATE_SEED) +cycles=$(FORMAL_STATE_CYCLES) \
+	  +witness=$(FORMAL_DIR)/walk_state.yw > $(FORMAL_DIR)/walk_state/run.log 2>&1 && \
+	  grep '^walk' $(FORMAL_DIR)/walk_state/run.log && test -s $(FORMAL_DIR)/walk_state.yw || \
+	  { echo "formal-walk-state: FAIL"; tail -5 $(FORMAL_DIR)/walk_state/run.log; exit 1; }
 
 synth:
 	@mkdir -p $(SYNTH_OUT)

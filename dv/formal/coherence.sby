@@ -1,5 +1,6 @@
 [tasks]
 bmc
+bmc_walk
 reach_read reach
 reach_handover reach
 pdr_single_writer pdr
@@ -8,6 +9,8 @@ pdr_inclusion pdr
 [options]
 bmc: mode bmc
 bmc: depth 36
+bmc_walk: mode bmc
+bmc_walk: depth 36
 reach: mode bmc
 reach: depth 48
 reach: expect fail
@@ -15,12 +18,14 @@ reach_handover: vcd off
 pdr: mode prove
 multiclock off
 bmc: timeout 5400
+bmc_walk: timeout 3600
 reach_read: timeout 5400
 reach_handover: timeout 1800
 pdr: timeout 900
 
 [engines]
 bmc: abc dc2; scleanup; &get; &scorr; &put; dc2; bmc3 -c
+bmc_walk: abc dc2; scleanup; &get; &scorr; &put; dc2; bmc3 -c
 reach_read: abc dc2; scleanup; bmc3 -c
 reach_handover: abc dc2; scleanup; &get; &scorr; &put; dc2; bmc3 -c
 pdr: abc dc2; scleanup; &get; &scorr; &put; dc2; pdr
@@ -30,13 +35,17 @@ reach_read: read_slang -F dv/formal/fl2_fv.f --top fl2_fv_top -G REACH=1
 reach_handover: read_slang -F dv/formal/fl2_fv.f --top fl2_fv_top -G REACH=2
 ~reach: read_slang -F dv/formal/fl2_fv.f --top fl2_fv_top
 prep -top fl2_fv_top
+bmc_walk: flatten
 memory_nordff
 memory_map
 setundef -init -zero
+bmc_walk: async2sync
+bmc_walk: sim -r ../../walk_state.yw -w -assert -q
 techmap
 opt -fast
 setundef -anyseq
 bmc: chformal -assert -remove t:$check n:*sva_progress %i
+bmc_walk: chformal -assert -remove t:$assert n:*sva_progress %i
 reach: chformal -assert -remove t:$check n:reach_* %d
 pdr_single_writer: chformal -assert -remove t:$check n:*single_writer %d
 pdr_inclusion: chformal -assert -remove t:$check n:*inclusion %d

@@ -1,5 +1,7 @@
 // Random walk of the proof harness in Verilator, past the depth the solver reaches
-module fl2_fv_walk;
+module fl2_fv_walk #(
+    parameter bit FIXED_TAG = 1'b0
+);
   import fl2_pkg::*;
 
   localparam int unsigned STALL_LIMIT = 4;
@@ -34,7 +36,7 @@ module fl2_fv_walk;
   logic [7:0] memory_value;
 
   fl2_fv_top #(
-      .FIXED_TAG(1'b0)
+      .FIXED_TAG(FIXED_TAG)
   ) u_harness (
       .clk(clk),
       .watch_line_in(watch_line),
@@ -138,6 +140,94 @@ module fl2_fv_walk;
     end
   end
 
+  // Choices as a Yosys witness, so that the proofs can start from the state the walk left.
+  // Step N holds the inputs of clock edge N, and a replay of N + 1 steps applies N edges,
+  // so the last step written is that of the edge where the walk stops.
+  localparam int WITNESS_SIGNALS = 22;
+
+  int witness_fd = 0;
+  string witness_file;
+
+  localparam string WITNESS_PORTS[WITNESS_SIGNALS] = '{
+      "clk",
+      "watch_line_in",
+      "memory_value_in",
+      "choose_issue",
+      "choose_op",
+      "choose_store",
+      "choose_drop",
+      "choose_keep",
+      "choose_pass",
+      "choose_data",
+      "choose_answer",
+      "choose_ack",
+      "choose_rready",
+      "choose_bready",
+      "choose_acready",
+      "choose_wstrb",
+      "choose_arready",
+      "choose_start",
+      "choose_rid",
+      "choose_awready",
+      "choose_wready",
+      "choose_bvalid"
+  };
+  localparam int WITNESS_WIDTHS[WITNESS_SIGNALS] = '{
+      1,
+      $bits(watch_line),
+      8,
+      NUM_CORES,
+      $bits(op),
+      NUM_CORES,
+      NUM_CORES,
+      NUM_CORES,
+      NUM_CORES,
+      NUM_CORES,
+      NUM_CORES,
+      NUM_CORES,
+      NUM_CORES,
+      NUM_CORES,
+      NUM_CORES,
+      $bits(wstrb),
+      1,
+      1,
+      MEM_ID_W,
+      1,
+      1,
+      1
+  };
+
+  initial begin
+    if ($value$plusargs("witness=%s", witness_file)) begin
+      witness_fd = $fopen(witness_file, "w");
+      $fwrite(witness_fd, "{\n  \"format\": \"Yosys Witness Trace\",\n");
+      $fwrite(witness_fd, "  \"clocks\": [{\"path\": [\"\\\\clk\"], \"edge\": \"posedge\", ");
+      $fwrite(witness_fd, "\"offset\": 0}],\n  \"signals\": [\n");
+      for (int port = 0; port < WITNESS_SIGNALS; port++) begin
+        $fwrite(witness_fd, "    {\"path\": [\"\\\\%s\"], \"width\": %0d, ", WITNESS_PORTS[port],
+                WITNESS_WIDTHS[port]);
+        $fwrite(witness_fd, "\"offset\": 0, \"init_only\": false}%s\n",
+                port == WITNESS_SIGNALS - 1 ? "" : ",");
+      end
+      $fwrite(witness_fd, "  ],\n  \"steps\": [\n");
+    end
+  end
+
+  // The bits of a step list the signals from last to first, each MSB first
+  task automatic write_step(bit last);
+    $fwrite(witness_fd, "    {\"bits\": \"%b%b%b%b%b%b%b%b%b%b%b%b%b%b%b%b%b%b%b%b%b0\"}%s\n",
+            bvalid, wready, awready, rid, start, arready, wstrb, acready, bready, rready, ack,
+            answer, data, pass, keep, drop, store, op, issue, memory_value, watch_line,
+            last ? "" : ",");
+    if (last) begin
+      $fwrite(witness_fd, "  ]\n}\n");
+      $fclose(witness_fd);
+      $display("walk state: issued %0d, last value 0x%h, memory 0x%h, L1 states %0d %0d, busy %b",
+               u_harness.issued_q, u_harness.golden_q, u_harness.memory_value,
+               u_harness.l1_state[0], u_harness.l1_state[1], u_harness.l1_busy);
+    end
+  endtask
+
   // Events the walk reached
   int unsigned reads = 0;
   int unsigned snoops = 0;
@@ -152,6 +242,15 @@ module fl2_fv_walk;
         u_harness.ace_crvalid[core] && u_harness.ace_crready[core];
   end
 
+  // A witness run goes on past its cycle count until the line is contended, one core
+  // holding it dirty while the other waits on a request, so the proofs start from a busy state
+  logic contended;
+  logic stop;
+
+  assign contended = (u_harness.l1_state[0] inside {3'd2, 3'd4} && u_harness.l1_busy[1]) ||
+      (u_harness.l1_state[1] inside {3'd2, 3'd4} && u_harness.l1_busy[0]);
+  assign stop = cycle >= cycles && (witness_fd == 0 || contended);
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (u_harness.l1_read_beat != '0) reads <= reads + 1;
@@ -164,7 +263,8 @@ module fl2_fv_walk;
     if (u_harness.l1_state[0] == 3'd1 && u_harness.l1_state[1] == 3'd1) begin
       both_shared <= both_shared + 1;
     end
-    if (cycle == cycles) begin
+    if (witness_fd != 0) write_step(stop);
+    if (stop) begin
       $write("walk seed %0d: %0d cycles, %0d reads of the byte, ", seed, cycle, reads);
       $write("%0d snoops, %0d of them crossing a write-back, ", snoops, crossed);
       $display("%0d memory writes, longest request %0d cycles", memory_writes, longest + 1);
