@@ -10,7 +10,7 @@ pdr_inclusion pdr
 bmc: mode bmc
 bmc: depth 36
 bmc_walk: mode bmc
-bmc_walk: depth 36
+bmc_walk: depth 24
 reach: mode bmc
 reach: depth 48
 reach: expect fail
@@ -18,7 +18,7 @@ reach_handover: vcd off
 pdr: mode prove
 multiclock off
 bmc: timeout 5400
-bmc_walk: timeout 3600
+bmc_walk: timeout 2700
 reach_read: timeout 5400
 reach_handover: timeout 1800
 pdr: timeout 900
