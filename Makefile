@@ -111,7 +111,7 @@ model:
 # task runs even when one fails. A task passes only with return code 0 in its status
 # file, which sby gives when the result matches the task's expect option (PASS for the
 # proofs, FAIL for the reach witnesses). A missing status, UNKNOWN, TIMEOUT and ERROR fail.
-FORMAL_TASKS ?= bmc reach_read reach_handover
+FORMAL_TASKS ?= bmc reach_read reach_handover bmc_walk reach_walk
 FORMAL_UNBOUNDED_TASKS ?= pdr_single_writer pdr_inclusion
 FORMAL_DIR := $(abspath $(BUILD_DIR))/formal
 

@@ -761,6 +761,26 @@ reduced graph no longer matches the design's registers.
 ``reach_handover`` keeps ``&scorr`` to get deep enough and writes no
 trace, only the step that ABC reports.
 
+A run from reset says nothing about states deeper than its bound, so the
+task ``bmc_walk`` starts the same bounded search from a state that the walk
+below reached. ``make formal-walk-state`` runs the walk on the formal build
+with the fixed tag for 2,000 cycles and then goes on until the line is
+contended, that is until one core holds it dirty while the other waits on a
+request. With seed 1 this happens at cycle 2,138, with core 1 holding the
+line UniqueDirty and core 0 waiting on its own request. The walk writes its
+choices as a Yosys witness. The task flattens the design, replays the
+witness with ``sim -w`` and keeps the state at its end as the initial state
+of the proof, so the replay checks every assertion on the way as well. The
+task runs ``async2sync`` before the replay because ``sim`` cannot run
+clocked assertion cells, and sby would run it anyway. A pass says that no
+property fails within the depth after that one state, for every choice of
+the L1s and the memory. It says nothing about other deep states. A pass
+from a state that breaks an assumption would be empty, so ``reach_walk``
+asks for a read beat at core 0 from the same state and must find one. In
+that state core 0 has just sent a ReadShared. The replay also reaches every
+cover statement of the harness, with the same 9 memory writes of the line
+as the Verilator walk.
+
 Bounded runs cannot reach the 128-cycle progress bound, so progress is not
 proved. The unbounded attempts (``make formal-unbounded``) run ABC's PDR on
 single writer alone and on inclusion alone. Neither has closed, and the

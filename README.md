@@ -100,7 +100,7 @@ make -k -j4 --output-sync=target lint elab test mutants
 | `make coverage` | line and branch coverage of `rtl/` and the cover points of `doc/test_plan.rst`, over every top-level test on the large and small builds and the bank unit tests; fails under 90% or on a cover point that is missed (not in CI, see Coverage below) |
 | `make synth` | full-size synthesis of the large build and slow-corner timing (not in CI, 19 minutes on an otherwise quiet 8-core machine) |
 | `make model` | the Murphi models of the protocol and the bank pipeline (not in CI, needs the Debian package rumur) |
-| `make formal` | the random walk of the proof harness, a bounded proof of the coherence invariants on the formal build and two reach witnesses (not in CI, about 50 minutes from the task times below, see Formal proofs) |
+| `make formal` | the random walk of the proof harness, a bounded proof of the coherence invariants on the formal build and two reach witnesses (not in CI, about 80 minutes on a shared machine from the task times below, see Formal proofs) |
 
 `.ci/run` took 56 minutes on an 8-core machine that was running another `.ci/run` and
 other simulations for part of that time, with most of the time in the mutants and the
@@ -204,37 +204,36 @@ below is checked by `bmc`, and the bound checker `fl2_coherence_sva` is checked 
 
 | task | engine | depth | result | run time | RTL, harness and checker |
 |---|---|---|---|---|---|
-| `bmc` | ABC `dc2`, `&scorr`, `bmc3 -c` (CaDiCaL), bounded | 36 cycles (steps 0 to 35) | pass | 30 minutes, of which step 35 took 5 | RTL of main `55c540d`, harness and checker as in `e0c6501` |
-| `reach_read` | ABC `dc2`, `bmc3 -c`, expects a counterexample | up to 48 cycles | reached: a read beat of the watched byte at core 0 in step 30, with its trace | 8 minutes | RTL and checker of `55c540d` (the task removes the checker's assertions), harness as in `4ce03ab` |
-| `reach_handover` | ABC `dc2`, `&scorr`, `bmc3 -c`, expects a counterexample, no trace | up to 48 cycles | reached: a read beat at core 1 after a write by core 0, in step 32 | 7 minutes | RTL of `55c540d`, harness as in `6229aa5` |
-| `formal-walk` | Verilator, 20 seeds of 20,000 cycles | | pass on every seed, longest request 78 cycles | 3 minutes with the build | `415df78`, on main `c4098a0` |
+| `bmc` | ABC `dc2`, `&scorr`, `bmc3 -c` (CaDiCaL), bounded | 36 cycles (steps 0 to 35) | pass | 60 minutes, of which the model build took 5 and step 35 took 15 | main `f4405b4` |
+| `reach_read` | ABC `dc2`, `bmc3 -c`, expects a counterexample | up to 48 cycles | reached: a read beat of the watched byte at core 0 in step 30, with its trace | 8 minutes | main `f4405b4` (the task removes the checker's assertions) |
+| `reach_handover` | ABC `dc2`, `&scorr`, `bmc3 -c`, expects a counterexample, no trace | up to 48 cycles | reached: a read beat at core 1 after a write by core 0, in step 32 | 10 minutes | main `f4405b4` |
+| `bmc_walk` | as `bmc`, from the state at cycle 2,138 of walk seed 1 (`make formal-walk-state`) | 24 cycles after that state (steps 0 to 23) | pass, but see `reach_walk` | 7 minutes, of which ABC took 42 seconds and step 23 took 16 | RTL and checker of main `f4405b4`, harness as in `e072268` |
+| `reach_walk` | as `reach_handover`, from the same state, expects a read beat at core 0 | up to 24 cycles | not run yet (its first run was stopped on a script error) | | |
+| `formal-walk` | Verilator, 20 seeds of 20,000 cycles | | pass on every seed, longest request 78 cycles | 1 minute with the build | main `f4405b4`, and again with the witness output of `e072268` |
 | `pdr_single_writer` (`make formal-unbounded`) | ABC `&scorr`, `pdr`, unbounded | | timeout, no result: PDR had about nine frames open after 11 minutes, past the model build | 15 minutes (the task's limit) | RTL of `55c540d`, harness and checker as in `415df78` |
 | `pdr_inclusion` (`make formal-unbounded`) | ABC `&scorr`, `pdr`, unbounded | | timeout, no result: PDR had about nine frames open after 10 minutes, past the model build | 15 minutes (the task's limit) | RTL of main `c4098a0`, harness and checker as in `415df78` |
 
-The proof tasks ran on the RTL of main `55c540d` (or `c4098a0` for `pdr_inclusion`) and
-have not seen the bank changes merged since then (write-back priority, walker waits, the
-refetch). The commits named are those on main that hold the same harness and checker. The
-checker commit `415df78` changes only the completion count behind `sva_progress`, which the
-proof tasks do not check. An earlier run of `bmc` on the harness of `4ce03ab`, before the
-checker could pick a line and before it took a WriteBack ahead of a CR on the same edge,
-also passed 36 cycles, in 28 minutes.
+The tasks were run one at a time with the sby command of the target, on a machine shared
+with other builds at a load of 12 to 37 on 8 cores, so the times are longer than on an idle
+machine. On the RTL of `55c540d` and a less loaded machine, `bmc` took 30 minutes. `make
+formal` as a whole has not been run. The PDR tasks were not rerun on the current RTL,
+because the bounded tasks took the solver time there was.
 
-| property | harness assertion | bound checker | `bmc` | walk |
-|---|---|---|---|---|
-| single writer | `single_writer` | `sva_single_writer` | pass, steps 0 to 35 | pass |
-| inclusion | `inclusion` | `sva_inclusion` | pass, steps 0 to 35 | pass |
-| data held and read | `data_held`, `data_read` | none | pass, steps 0 to 35 | pass |
-| memory written only with a newer value | `memory_newer` | none | pass, steps 0 to 35 | pass |
-| memory current when nothing is dirty | `memory_current` | none | pass, steps 0 to 35 | pass |
-| progress within 128 cycles | `progress` | `sva_progress` (4,000 cycles, simulation only) | not proved, the depth is below the bound | pass, longest request 78 cycles |
+| property | harness assertion | bound checker | `bmc` | `bmc_walk` | walk |
+|---|---|---|---|---|---|
+| single writer | `single_writer` | `sva_single_writer` | pass, steps 0 to 35 | pass, steps 0 to 23 after the walk state | pass |
+| inclusion | `inclusion` | `sva_inclusion` | pass, steps 0 to 35 | pass, steps 0 to 23 after the walk state | pass |
+| data held and read | `data_held`, `data_read` | none | pass, steps 0 to 35 | pass, steps 0 to 23 after the walk state | pass |
+| memory written only with a newer value | `memory_newer` | none | pass, steps 0 to 35 | pass, steps 0 to 23 after the walk state | pass |
+| memory current when nothing is dirty | `memory_current` | none | pass, steps 0 to 35 | pass, steps 0 to 23 after the walk state | pass |
+| progress within 128 cycles | `progress` | `sva_progress` (4,000 cycles, simulation only) | not proved, the depth is below the bound | not proved, the depth is below the bound | pass, longest request 78 cycles |
 
-The bounded run therefore covers the first read of the watched byte and a first handover
-between the cores, because both reach tasks find their events within its 36 steps. Which
-other events fall within 36 steps (a memory write of the line, for example) has not been
-measured. `make formal` as a whole has not been run. Its tasks were run one at a time with
-the sby command of the target, on a shared machine at a load of 10 to 20 on 8 cores. The
-earlier tasks, `prove` (smtbmc with yices) and `deep` (ABC `bmc3` on the full graph),
-reached step 21 in 70 minutes and frame 22 in 20 minutes and were replaced.
+The bounded run from reset therefore covers the first read of the watched byte and a first
+handover between the cores, because both reach tasks find their events within its 36 steps.
+Which other events fall within 36 steps (a memory write of the line, for
+example) has not been measured. The earlier tasks, `prove` (smtbmc with yices) and `deep`
+(ABC `bmc3` on the full graph), reached step 21 in 70 minutes and frame 22 in 20 minutes
+and were replaced.
 
 ## Known issues
 
@@ -253,10 +252,10 @@ but do not fail it. The other known issues are:
 | order of a CR against a later write of the same core | the ingress holds a write back until the bank has taken every CR its core gave up to the write's AW, and the ingress checker asserts the rule (`cr_before_write`) in every test. Because the banks take every CR in the cycle after its handshake, no top-level test makes a write wait longer than one cycle for a CR, so only the ingress unit test (`CR order`, with the bank model holding the CR) exercises a long wait |
 | `test_commit_stall` on the large build | its reads complete up to 888 cycles later with commits than without, but that is not a stall. Hits and misses are the same in both runs. The workload asks 1.2 memory R beats per cycle, more than the channel carries, so reads queue in the memory model, which answers the due reads in random order, and one ID per core makes every read wait for the older ones. The first difference is one memory AR issued a cycle later, after which the order of every later memory response changes. `test_commit_stall_same_traffic` measures the stall itself |
 | file size | `fl2_bank.sv` has about 690 lines that are not blank or comments, past the guide of about 600 lines of logic, most of them instance connections of the bank's units; it has not been split |
-| depth of the formal proofs | `bmc` proves the properties for the first 36 cycles after reset only, which holds the first read of the watched byte and a first handover between the cores but nothing longer; single writer and inclusion have no unbounded proof (PDR on each of them timed out at its 15-minute limit with about nine frames open); the cover statements of the harness are run by no task, because the smtbmc cover task never finished |
-| formal proofs and the current RTL | `bmc` and the reach tasks ran on the RTL of main `55c540d` and have not been rerun since, so the bank changes merged after it (write-back priority, walker waits, the refetch) are not covered by them; the walk passed on `c4098a0` |
-| progress bound of the formal build | 128 cycles in the Performance limits of the specification, not proved, because the bounded run stops at 36 cycles and no unbounded engine has closed; only the walk checks it (longest request 78 cycles) |
-| proof harness scope | the L1s use one line only, so evictions, back-invalidation, victim write-backs and way reservations are never exercised by the proofs or the walk; MakeInvalid is left out because it discards the last written value; no L1 writes the line while a WriteNoSnoop of it is outstanding; the watched byte is fixed at byte 39, the other bytes are zero and the data arrays start at zero; the proofs fix the tag of the watched line (0x965a3c) and leave only its set free, while the walk keeps the whole address random; APB is tied off and the memory never answers an error |
+| depth of the formal proofs | `bmc` proves the properties for the first 36 cycles after reset only. That holds the first read of the watched byte and a first handover between the cores but nothing longer. `bmc_walk` adds 24 cycles after one state of one walk, and its pass is not yet backed by `reach_walk`, which must find a read of the line from that state to show that the assumptions do not rule out every path from it. Single writer and inclusion have no unbounded proof, because PDR on each of them timed out at its 15-minute limit with about nine frames open, and no invariants that would make them inductive have been written. The cover statements of the harness are run by no task, because the smtbmc cover task never finished |
+| formal proofs and the current RTL | `bmc`, the reach tasks, `bmc_walk` and the walk ran on the RTL of main `f4405b4`, the PDR tasks on older RTL (see Formal proofs). `make formal` is not part of CI and takes more than an hour on a shared machine, so an RTL change merged later is not covered until it is rerun |
+| progress bound of the formal build | 128 cycles in the Performance limits of the specification, not proved. A bounded run must go on for 128 cycles after a request to say anything, while `bmc` stops 36 cycles after reset, `bmc_walk` 24 cycles after its start state, and no unbounded engine has closed. Only the walk checks it (longest request 78 cycles) |
+| proof harness scope | the L1s use one line only, so evictions, back-invalidation, victim write-backs and way reservations are never exercised by the proofs or the walk; MakeInvalid is left out because it discards the last written value; no L1 writes the line while a WriteNoSnoop of it is outstanding; the watched byte is fixed at byte 39, the other bytes are zero and the data arrays start at zero; the proofs fix the tag of the watched line (0x965a3c) and leave only its set free, while the walk keeps the whole address random; APB is tied off and the memory never answers an error. `bmc_walk` starts from one state of one walk (seed 1), so its set and the starting memory value are those that walk drew |
 | bound checker in simulation | `fl2_coherence_sva` watches one line per run, that of the first request after reset unless the plusarg `+coherence_pick=N` names request N, and no test list or soak run passes the plusarg yet; requests before the watch begins are not followed, so a core that already holds the line is not checked; data and memory properties have no port-level version, because an L1 store is silent |
 | coverage run time | `make coverage` builds two testbenches with coverage counters and runs every top-level test on both, which took about 40 minutes for the large build alone on a shared machine, so it is not proposed for CI |
 | coverage figures | `make coverage` has not run end to end, and the large figures do not include `test_maint_double_dirty` (see Coverage) |
