@@ -100,7 +100,7 @@ make -k -j4 --output-sync=target lint elab test mutants
 | `make coverage` | line and branch coverage of `rtl/` and the cover points of `doc/test_plan.rst`, over every top-level test on the large and small builds and the bank unit tests; fails under 90% or on a cover point that is missed (not in CI, see Coverage below) |
 | `make synth` | full-size synthesis of the large build and slow-corner timing (not in CI, 19 minutes on an otherwise quiet 8-core machine) |
 | `make model` | the Murphi models of the protocol and the bank pipeline (not in CI, needs the Debian package rumur) |
-| `make formal` | the random walk of the proof harness, a bounded proof of the coherence invariants on the formal build and two reach witnesses (not in CI, about 80 minutes on a shared machine from the task times below, see Formal proofs) |
+| `make formal` | the random walk of the proof harness, a bounded proof of the coherence invariants on the formal build and two reach witnesses (not in CI, about 95 minutes on a shared machine from the task times below, see Formal proofs) |
 
 `.ci/run` took 56 minutes on an 8-core machine that was running another `.ci/run` and
 other simulations for part of that time, with most of the time in the mutants and the
