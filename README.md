@@ -208,7 +208,7 @@ below is checked by `bmc`, and the bound checker `fl2_coherence_sva` is checked 
 | `reach_read` | ABC `dc2`, `bmc3 -c`, expects a counterexample | up to 48 cycles | reached: a read beat of the watched byte at core 0 in step 30, with its trace | 8 minutes | main `f4405b4` (the task removes the checker's assertions) |
 | `reach_handover` | ABC `dc2`, `&scorr`, `bmc3 -c`, expects a counterexample, no trace | up to 48 cycles | reached: a read beat at core 1 after a write by core 0, in step 32 | 10 minutes | main `f4405b4` |
 | `bmc_walk` | as `bmc`, from the state at cycle 2,138 of walk seed 1 (`make formal-walk-state`) | 24 cycles after that state (steps 0 to 23) | pass, but see `reach_walk` | 7 minutes, of which ABC took 42 seconds and step 23 took 16 | RTL and checker of main `f4405b4`, harness as in `e072268` |
-| `reach_walk` | as `reach_handover`, from the same state, expects a read beat at core 0 | up to 24 cycles | not run yet (its first run was stopped on a script error) | | |
+| `reach_walk` | as `reach_handover`, from the same state, expects a read beat at core 0 | up to 24 cycles | not run: the first attempt stopped on a script error and the second was stopped for time before its model was built | | |
 | `formal-walk` | Verilator, 20 seeds of 20,000 cycles | | pass on every seed, longest request 78 cycles | 1 minute with the build | main `f4405b4`, and again with the witness output of `e072268` |
 | `pdr_single_writer` (`make formal-unbounded`) | ABC `&scorr`, `pdr`, unbounded | | timeout, no result: PDR had about nine frames open after 11 minutes, past the model build | 15 minutes (the task's limit) | RTL of `55c540d`, harness and checker as in `415df78` |
 | `pdr_inclusion` (`make formal-unbounded`) | ABC `&scorr`, `pdr`, unbounded | | timeout, no result: PDR had about nine frames open after 10 minutes, past the model build | 15 minutes (the task's limit) | RTL of main `c4098a0`, harness and checker as in `415df78` |
