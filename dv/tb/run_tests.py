@@ -16,9 +16,29 @@ RESULT = re.compile(
     r"RESULT test=(\S+) build=(\S+) seed=(\d+) cycles=(\d+) transactions=(\d+) "
     r"errors=(\d+) (PASS|FAIL)")
 
+# Every random and use case 1 test makes more than 120 requests on either build, so a pick
+# below 97 always starts the watch of the bound checker
+PICK_PLUSARG = "+coherence_pick="
+WATCH_LINE = re.compile(r"^coherence watch: line ([0-9a-f]+) from request (\d+)", re.M)
+
+
+def soak_pick(seed):
+    """Request whose line the bound checker watches in a soak run."""
+    return seed * 37 % 97
+
+
+def run_label(name, plusargs):
+    return " ".join([name] + [arg.lstrip("+") for arg in plusargs])
+
+
+def run_stem(name, seed, plusargs):
+    """File name stem of one run, unique among runs of the same test and seed."""
+    extra = "".join("." + re.sub(r"[^A-Za-z0-9_]", "", arg) for arg in plusargs)
+    return f"{name}.{seed}{extra}"
+
 
 def read_list(path, default_builds):
-    """Lines are '<test> <seed> [build ...]'; '#' starts a comment."""
+    """Lines are '<test> <seed> [build ...] [+plusarg ...]'; '#' starts a comment."""
     entries = []
     if not os.path.exists(path):
         return entries
@@ -28,9 +48,10 @@ def read_list(path, default_builds):
             if not fields:
                 continue
             seed = int(fields[1]) if len(fields) > 1 else 1
-            builds = fields[2:] or default_builds
-            for build in builds:
-                entries.append((build, fields[0], seed))
+            plusargs = tuple(field for field in fields[2:] if field.startswith("+"))
+            builds = [field for field in fields[2:] if not field.startswith("+")]
+            for build in builds or default_builds:
+                entries.append((build, fields[0], seed, plusargs))
     return entries
 
 
@@ -58,11 +79,12 @@ def known_reason(known, build, name, seed=None):
     return None
 
 
-def run_one(args, build, name, seed):
+def run_one(args, build, name, seed, plusargs):
     log_dir = os.path.join(args.build_dir, build, "logs")
     os.makedirs(log_dir, exist_ok=True)
-    log_path = os.path.join(log_dir, f"{name}.{seed}.log")
-    result = {"build": build, "name": name, "seed": seed, "cycles": "-",
+    stem = run_stem(name, seed, plusargs)
+    log_path = os.path.join(log_dir, f"{stem}.log")
+    result = {"build": build, "name": name, "seed": seed, "plusargs": plusargs, "cycles": "-",
               "transactions": "-", "errors": "-", "passed": False, "note": "",
               "log": log_path, "seconds": 0.0}
     if build in args.failed_build:
@@ -73,10 +95,10 @@ def run_one(args, build, name, seed):
         result["note"] = "no simulator binary"
         return result
     command = [binary, f"+test={name}", f"+seed={seed}", f"+verilator+seed+{seed}",
-               "+verilator+rand+reset+2", f"+case_dir={args.case_dir}"]
+               "+verilator+rand+reset+2", f"+case_dir={args.case_dir}", *plusargs]
     coverage_path = None
     if args.coverage_dir:
-        coverage_path = os.path.join(args.coverage_dir, f"{build}.{name}.{seed}.dat")
+        coverage_path = os.path.join(args.coverage_dir, f"{build}.{stem}.dat")
         if os.path.exists(coverage_path):
             os.remove(coverage_path)
         command.append(f"+verilator+coverage+file+{coverage_path}")
@@ -102,8 +124,13 @@ def run_one(args, build, name, seed):
     else:
         result["cycles"], result["transactions"], result["errors"] = match.group(4, 5, 6)
         result["passed"] = match.group(7) == "PASS" and code == 0
+        picked = any(arg.startswith(PICK_PLUSARG) for arg in plusargs)
         if code != 0:
             result["note"] = f"exit code {code}"
+        elif picked and not WATCH_LINE.search(text):
+            # A pick past the last request leaves the checker watching nothing
+            result["passed"] = False
+            result["note"] = "the bound checker watched no line"
         elif coverage_path and not os.path.exists(coverage_path):
             result["passed"] = False
             result["note"] = "no coverage data written"
@@ -122,7 +149,9 @@ def read_progress(path):
             fields = line.split(None, 4)
             if len(fields) < 4 or fields[3] not in ("PASS", "FAIL"):
                 continue
-            results.append({"name": fields[0], "build": fields[1], "seed": int(fields[2]),
+            seed = int(fields[2])
+            results.append({"name": fields[0], "build": fields[1], "seed": seed,
+                             "plusargs": (f"{PICK_PLUSARG}{soak_pick(seed)}",),
                              "passed": fields[3] == "PASS", "errors": "-",
                              "note": fields[4].strip() if len(fields) > 4 else ""})
     return results
@@ -142,7 +171,9 @@ def soak_summary(results, known):
         if failed:
             first = failed[0]
             line += " " + " ".join(str(result["seed"]) for result in failed)
-            line += f" (seed {first['seed']}: {first['note'] or 'errors ' + first['errors']})"
+            pick = " ".join(arg.lstrip("+") for arg in first["plusargs"])
+            line += (f" (seed {first['seed']} {pick}: "
+                     f"{first['note'] or 'errors ' + first['errors']})")
             if all(known_reason(known, build, name, result["seed"]) is not None
                    for result in failed):
                 line += " known issue"
@@ -182,15 +213,15 @@ def main():
                                                  shipped) if entry[0] in args.builds]
     for path in sorted(glob.glob(os.path.join(args.case_dir, "*.case"))):
         name = "case_" + os.path.splitext(os.path.basename(path))[0]
-        entries += [(build, name, 1) for build in shipped]
+        entries += [(build, name, 1, ()) for build in shipped]
     if args.soak:
         names = []
-        for build, name, _ in entries:
+        for build, name, _, _ in entries:
             if name.startswith(("rand_", "uc1_")) and (build, name) not in names:
                 names.append((build, name))
         # Seed by seed, so that a soak stopped early has covered every test alike
-        entries = [(build, name, seed) for seed in range(1, args.soak + 1)
-                   for build, name in names]
+        entries = [(build, name, seed, (f"{PICK_PLUSARG}{soak_pick(seed)}",))
+                   for seed in range(1, args.soak + 1) for build, name in names]
     if args.only:
         entries = [entry for entry in entries if args.only in entry[1]]
     known = read_known(os.path.join(here, "known_issues.txt"))
@@ -202,7 +233,7 @@ def main():
         if args.resume and os.path.exists(progress_path):
             finished = read_progress(progress_path)
             done = {(result["build"], result["name"], result["seed"]) for result in finished}
-            entries = [entry for entry in entries if entry not in done]
+            entries = [entry for entry in entries if entry[:3] not in done]
         progress = open(progress_path, "a" if args.resume else "w")
 
     def run_logged(entry):
@@ -223,13 +254,13 @@ def main():
     if args.coverage_dir:
         with open(os.path.join(args.coverage_dir, "runs.txt"), "w") as manifest:
             for result in results:
-                path = os.path.join(args.coverage_dir,
-                                    f"{result['build']}.{result['name']}.{result['seed']}.dat")
+                stem = run_stem(result["name"], result["seed"], result["plusargs"])
+                path = os.path.join(args.coverage_dir, f"{result['build']}.{stem}.dat")
                 manifest.write(f"{result['build']} {result['name']} {result['seed']} {path}\n")
 
     failures = 0
     print()
-    print(f"{'test':34} {'build':6} {'seed':>5} {'cycles':>8} {'txns':>7} {'errors':>6} "
+    print(f"{'test':40} {'build':6} {'seed':>5} {'cycles':>8} {'txns':>7} {'errors':>6} "
           f"{'secs':>5}  result")
     for result in results:
         reason = known_reason(known, result["build"], result["name"], result["seed"])
@@ -242,7 +273,8 @@ def main():
             failures += 1
         if result["note"] and not result["passed"]:
             verdict += f" [{result['note']}]"
-        print(f"{result['name']:34} {result['build']:6} {result['seed']:>5} "
+        print(f"{run_label(result['name'], result['plusargs']):40} {result['build']:6} "
+              f"{result['seed']:>5} "
               f"{result['cycles']:>8} {result['transactions']:>7} {result['errors']:>6} "
               f"{result['seconds']:5.0f}  {verdict}")
     print(f"\n{len(results)} tests, {failures} unexpected failures")

@@ -133,6 +133,16 @@ module fl2_coherence_sva
     end
   end
 
+`ifdef VERILATOR
+  // The test runner looks for this line to know that a picked watch began
+  always_ff @(posedge clk) begin
+    if (rst_n && watch_start) begin
+      $display("coherence watch: line %08h from request %0d at %0t", {first_line, 6'd0}, pick,
+               $time);
+    end
+  end
+`endif
+
   // Most each core may hold
   perm_e [NUM_CORES-1:0] perm_q;
 
