@@ -95,7 +95,7 @@ make -k -j4 --output-sync=target lint elab test mutants
 | `make test` | unit tests under `dv/unit/` and the top-level tests under `dv/` on both builds, fixed seeds, random initial state, assertions on, and two of them on the large build with the RAM wrappers compiled as synthesized (`large_nobackdoor`, without `FL2_SRAM_BACKDOOR`) |
 | `make perf-latency`, `make perf-bandwidth`, `make perf-stream` | the performance tests alone |
 | `make perf-commit`, `make perf-retire` | the top-level commit stall and way retirement measurements alone (`test_commit_stall` fails on the large build, see the known issues) |
-| `make soak` | every random and use case 1 test on seeds 1 to 20 on both builds, one summary line per test (not in CI) |
+| `make soak` | every random and use case 1 test on seeds 1 to 20 on both builds, the bound checker watching a line picked from the seed, one summary line per test (not in CI) |
 | `make mutants` | proves the equivalent rows, then applies each of the 30 planted one-line RTL faults to a copy of the RTL and runs its test, which must fail unless the row is waived (see `dv/mutants/README.rst`) |
 | `make coverage` | line and branch coverage of `rtl/` and the cover points of `doc/test_plan.rst`, over every top-level test on the large and small builds and the bank unit tests; fails under 90% or on a cover point that is missed (not in CI, see Coverage below) |
 | `make synth` | full-size synthesis of the large build and slow-corner timing (not in CI, 19 minutes on an otherwise quiet 8-core machine) |
@@ -257,6 +257,6 @@ but do not fail it. The other known issues are:
 | formal proofs and the current RTL | `bmc` and the reach tasks ran on the RTL of main `55c540d` and have not been rerun since, so the bank changes merged after it (write-back priority, walker waits, the refetch) are not covered by them; the walk passed on `c4098a0` |
 | progress bound of the formal build | 128 cycles in the Performance limits of the specification, not proved, because the bounded run stops at 36 cycles and no unbounded engine has closed; only the walk checks it (longest request 78 cycles) |
 | proof harness scope | the L1s use one line only, so evictions, back-invalidation, victim write-backs and way reservations are never exercised by the proofs or the walk; MakeInvalid is left out because it discards the last written value; no L1 writes the line while a WriteNoSnoop of it is outstanding; the watched byte is fixed at byte 39, the other bytes are zero and the data arrays start at zero; the proofs fix the tag of the watched line (0x965a3c) and leave only its set free, while the walk keeps the whole address random; APB is tied off and the memory never answers an error |
-| bound checker in simulation | `fl2_coherence_sva` watches one line per run, that of the first request after reset unless the plusarg `+coherence_pick=N` names request N, and no test list or soak run passes the plusarg yet; requests before the watch begins are not followed, so a core that already holds the line is not checked; data and memory properties have no port-level version, because an L1 store is silent |
+| bound checker in simulation | `fl2_coherence_sva` watches one line per run. `make test` runs every random and use case 1 entry twice, on the line of the first request and on that of request 90, and `make soak` picks the request from the seed (see Formal proofs in `doc/architecture.rst`). The directed tests watch the line of their first request only. Requests before the watch begins are not followed, so a core that already holds the line is not checked. Data and memory properties have no port-level version, because an L1 store is silent |
 | coverage run time | `make coverage` builds two testbenches with coverage counters and runs every top-level test on both, which took about 40 minutes for the large build alone on a shared machine, so it is not proposed for CI |
 | coverage figures | `make coverage` has not run end to end, and the large figures do not include `test_maint_double_dirty` (see Coverage) |
