@@ -157,40 +157,39 @@ lines and branches left uncovered, and the exclusions with their reasons, are li
 
 ## Soak result
 
-`make soak` was run to the end on commit `55c540d`, seeds 1 to 20 of the 23 random and use
-case 1 tests on the large and small builds, 920 runs in all. 916 passed and 4 failed. The run
-took 67 minutes at three jobs on a shared 8-core machine at a load of about 20. The large
-build's runs started while the small testbench was still being built, so the run was stopped
-once after 136 runs and continued on both builds with `SOAK_RESUME=1`.
+`make soak` was run on commit `01a25c2`, whose RTL is that of main `f4405b4` (the way walker
+fixes and the refetch) and whose bound checker prints the line it watches. Each run watched
+the line of request 37 * seed mod 97. The run did not reach the end. It covered 491 of the 920
+runs (seeds 1 to 20 of the 23 random and use case 1 tests on both builds) before it was stopped
+at the deadline of the round.
 
-| test | build | failing seeds | first symptom |
-|---|---|---|---|
-| `uc1_hot` | small | 3 | `sva_inclusion` of the bound checker `fl2_coherence_sva` at cycle 1203, core 0 may hold the watched line 000441c0 without its holder bit |
-| `uc1_hot` | large | 17 | the same assertion at cycle 2931, for core 1 and line 00044300 |
-| `rand_memory_errors` | small | 2 and 18 | the test's own check that a memory read error was injected, because none of the 58 (seed 2) and 56 (seed 18) memory reads drew an error at the 8% rate |
+| build | runs | passed | failed | seeds covered |
+|---|---|---|---|---|
+| large | 293 | 293 | 0 | 1 to 12, and 17 of the 23 tests of seed 13 |
+| small | 198 | 193 | 5 | 1 to 8, and 14 of the 23 tests of seed 9 |
 
-The two `uc1_hot` failures are a fault of the bound checker, not of the block. In both, a
-core that holds the watched line UniqueDirty answers a ReadShared snoop by keeping it
-SharedDirty and writes it back at once, so its CR and its WriteBack are taken on the same
-edge. The checker applies the CR and drops the WriteBack, and still counts the core as a
-holder after the bank has cleared its holder bit. With the two updates the other way round,
-seeds 1 to 20 of `uc1_hot` on the small build pass. `test_cr_with_eviction` puts a CR and an
-eviction of the watched line on one edge, and it fails with the same assertion on the
-checker as it was before commit `e0c6501`, which takes the eviction ahead of the CR. It passes
-on both builds with the changed checker in `make test`. The two `uc1_hot` seeds have not been
-run on the changed checker yet, so they stay in `dv/known_issues.txt` until they have.
+The 5 small failures are runs that the runner killed at its 900 s wall-clock limit, not at the
+testbench's cycle watchdog: `uc1_stress` seed 8, and `rand_clean_invalid`,
+`rand_make_invalid`, `rand_unsupported` and `rand_unsupported_only` seed 9. They ran while
+the machine had no free memory (three large testbench compiles of other branches at about
+3 GB each) and the simulators waited on paging, and the log of `uc1_stress` seed 8 is empty. They have not been run again, so they count as
+failed, with no design fault found. No run stopped on an assertion, a data mismatch or the
+watchdog. The picked runs watched 277 different lines.
 
-The `rand_memory_errors` failures were in the test. The small build makes about 60 memory
-reads in a run, and at 8% some seeds draw no error at all. The test now also makes two of its
-lines fail every memory read.
+The large runs started at 00:56 with `make soak SOAK_BUILDS=large JOBS=2` while the small
+testbench waited for a build slot, and made 293 runs in 43 minutes. The soak then continued
+on both builds with `make soak SOAK_RESUME=1 JOBS=2`, which ran small seeds 1 to 9 first
+(198 runs). It ran at 8 small runs a minute until the memory ran out at about 01:50, and at
+about one run in five minutes after that.
 
-The failing seeds were run again on commit `c4098a0` with the changed tests, on the small
-build only. Seeds 1 to 20 of `rand_memory_errors` pass, with 3 to 20 read errors each.
-`uc1_hot` seed 3 still fails there with the same assertion, because that commit does not
-have the checker change. The large build was not run again.
+`uc1_hot` seed 3 on the small build and seed 17 on the large build, which failed the inclusion
+assertion in the previous soak on the checker before it took an eviction ahead of a CR of the
+same edge, pass on this commit with the default pick. They watch the same lines as then
+(000441c0 and 00044300), so their known-issue lines are removed.
 
-The directed, array error, reconfiguration and case tests, the `large_nobackdoor` build and
-seeds above 20 are not part of `make soak` and were not run by it.
+Large seeds 13 to 20, small seeds 9 to 20, the directed, array error, reconfiguration and case
+tests and the `large_nobackdoor` build were not run by this soak. The second runs of the test
+lists on request 90 have not been run in `make test` yet either.
 
 ## Formal proofs
 
