@@ -157,8 +157,9 @@ lines and branches left uncovered, and the exclusions with their reasons, are li
 
 ## Soak result
 
-`make soak` was run on commit `01a25c2`, whose RTL is that of main `f4405b4` (the way walker
-fixes and the refetch) and whose bound checker prints the line it watches. Each run watched
+`make soak` was run on the RTL of main `f4405b4` (the way walker fixes and the refetch), with
+the bound checker change that prints the line it watches, and not on the CR order hold and
+write-back priority merged after it. Each run watched
 the line of request 37 * seed mod 97. The run did not reach the end. It covered 491 of the 920
 runs (seeds 1 to 20 of the 23 random and use case 1 tests on both builds) before it was stopped
 at the deadline of the round.
