@@ -118,7 +118,7 @@ SG13G2 PDK under `$PDK_ROOT`.
 | commit stall at the top level, worst extra delay of a read, on hit and miss traffic that the commits cannot change (`test_commit_stall_same_traffic`) | at most 16 cycles | 1 cycle on both builds (large 15 commits and 600 reads, small 22 commits and 200 reads) | `make perf-commit` |
 | retirement walk of one way in one bank under random traffic, bank unit test (`retire_walk`), large build | none for one bank (2,000 cycles for the whole block under use case 1 traffic) | 549 to 559 cycles | `make -C dv/unit/bank test` |
 | retirement of a way one of whose lines every core keeps busy with ReadUnique, large build (`test_walker_busy_line`) | within 2,000 cycles of the APB write | 525 cycles, with one ReadUnique of the line completing between the RETIRE write and the walker's write-back of it | `make -C dv test ONLY=test_walker_busy_line BUILDS=large` |
-| walker write-backs among request write-backs while a fully dirty way retires and every core cleans L2-dirty lines, large build (`test_retire_write_priority`) | at most 53 (one per four of the 192 request write-backs, plus NUM_BANKS + 1 at the edges of the window) | 52 | `make -C dv test ONLY=test_retire_write_priority BUILDS=large` |
+| walker AWs that a bank chose while one of its request write-backs waited, with fewer than four request AWs of the bank since its previous walker AW, while a fully dirty way retires, every core cleans L2-dirty lines and the memory takes AWs slowly (`test_retire_write_priority`) | none | not run yet on this version of the test (see `dv/known_issues.txt`) | `make -C dv test ONLY=test_retire_write_priority` |
 | streaming misses, large build | none stated | 25 lines per 100 cycles, memory R channel busy 100% | `make perf-stream` |
 | way retirement under use case 1 traffic, large build | done within 2,000 cycles of the APB write | 1,491 cycles (256 dirty lines, 1,024 W beats), use case 1 traffic that uses no W beats of its own | `make perf-retire` |
 | bandwidth lost to the retirement, same traffic and seed without retirement | at most 15% | 8.2% (2.09 to 1.92 ACE data beats per cycle) | `make perf-retire` |
