@@ -161,8 +161,7 @@ lines and branches left uncovered, and the exclusions with their reasons, are li
 the bound checker change that prints the line it watches, and not on the CR order hold and
 write-back priority merged after it. Each run watched
 the line of request 37 * seed mod 97. The run did not reach the end. It covered 491 of the 920
-runs (seeds 1 to 20 of the 23 random and use case 1 tests on both builds) before it was stopped
-at the deadline of the round.
+runs (seeds 1 to 20 of the 23 random and use case 1 tests on both builds) before it was stopped.
 
 | build | runs | passed | failed | seeds covered |
 |---|---|---|---|---|
@@ -172,16 +171,15 @@ at the deadline of the round.
 The 5 small failures are runs that the runner killed at its 900 s wall-clock limit, not at the
 testbench's cycle watchdog: `uc1_stress` seed 8, and `rand_clean_invalid`,
 `rand_make_invalid`, `rand_unsupported` and `rand_unsupported_only` seed 9. They ran while
-the machine had no free memory (three large testbench compiles of other branches at about
+the machine had no free memory (three other large testbench compiles at about
 3 GB each) and the simulators waited on paging, and the log of `uc1_stress` seed 8 is empty. They have not been run again, so they count as
 failed, with no design fault found. No run stopped on an assertion, a data mismatch or the
 watchdog. The picked runs watched 277 different lines.
 
-The large runs started at 00:56 with `make soak SOAK_BUILDS=large JOBS=2` while the small
-testbench waited for a build slot, and made 293 runs in 43 minutes. The soak then continued
-on both builds with `make soak SOAK_RESUME=1 JOBS=2`, which ran small seeds 1 to 9 first
-(198 runs). It ran at 8 small runs a minute until the memory ran out at about 01:50, and at
-about one run in five minutes after that.
+The large runs were made first, with `make soak SOAK_BUILDS=large JOBS=2` (293 runs in 43
+minutes), and the soak then continued on both builds with `make soak SOAK_RESUME=1 JOBS=2`,
+which ran small seeds 1 to 9 first. The small runs went at 8 a minute until the machine ran
+out of memory, and at about one in five minutes after that.
 
 `uc1_hot` seed 3 on the small build and seed 17 on the large build, which failed the inclusion
 assertion in the previous soak on the checker before it took an eviction ahead of a CR of the
