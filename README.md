@@ -121,8 +121,8 @@ SG13G2 PDK under `$PDK_ROOT`.
 | streaming misses, large build | none stated | 25 lines per 100 cycles, memory R channel busy 100% | `make perf-stream` |
 | way retirement under use case 1 traffic, large build | done within 2,000 cycles of the APB write | 1,491 cycles (256 dirty lines, 1,024 W beats), use case 1 traffic that uses no W beats of its own | `make perf-retire` |
 | bandwidth lost to the retirement, same traffic and seed without retirement | at most 15% | 8.2% (2.09 to 1.92 ACE data beats per cycle) | `make perf-retire` |
-| worst setup slack, large build, slow corner, 12.5 ns | at least 0 ns | -0.011 ns, 17 failing endpoints (not met), on main `f4405b4`, see `syn/README.rst` | `make synth` |
-| cells, flops, SRAM macros, area (large build) | none stated | 651,177 cells, 104,477 flops, 120 macros, 24.88 mm2 (main `f4405b4`) | `make synth` |
+| worst setup slack, large build, slow corner, 12.5 ns | at least 0 ns | 0.329 ns, no failing endpoint, on main `d85127b`, see `syn/README.rst` | `make synth` |
+| cells, flops, SRAM macros, area (large build) | none stated | 682,943 cells, 104,501 flops, 120 macros, 25.10 mm2 (main `d85127b`) | `make synth` |
 | line coverage of `rtl/` | at least 90% | 99.8% (1,613 of 1,616 lines) | `make coverage` |
 | branch coverage of `rtl/` | at least 90% | 98.6% (1,004 of 1,018 branches) | `make coverage` |
 | cover points of the test plan | every one hit | 140 of 140 | `make coverage` |
@@ -243,7 +243,6 @@ but do not fail it. The other known issues are:
 | write into a busy clean line | a WriteBack or WriteClean whose strobes cover whole 64-bit words but not the whole line, arriving while another transaction holds the clean line, is still written without the merge read, so a failed word it skips is not refetched and the line turns L2-dirty around it (bank unit test `refetch_busy_write`, where the waiting ReadShared gets SLVERR). A write with strobes inside a word takes the merge read on that path, but a failure it finds answers the write SLVERR and drops the owner's data (found by reading the RTL, no test). Neither can simply wait for a refetch, because the transaction holding the line may be waiting for that write and the refetch cannot start while the line is held, so the fix needs that transaction to refetch the line itself |
 | walker write-backs among request write-backs | `test_retire_write_priority` bounds the walker write-backs between the first and last request write-back by one per four request write-backs, which holds only if request write-backs wait all the time. The priority rule (AXI4 master section of the specification) orders only write-backs that wait at an arbiter. In the failing run (small build, seed 66) every one of the 256 walker AWs was granted with no request write-back waiting at its bank or at the master, so the RTL keeps the rule and the count of the test does not follow from it. The bound checkers of `fl2_victim` and `fl2_axi_master` check the rule at every grant and pass in that run and in the large build's run (66 walker AWs among 192). Neither in that run nor in four other retirement and maintenance tests probed on the small build did a walker AW wait for request AWs, so the four-pass turn is exercised only by the unit tests `dv/unit/axi` (master) and `dv/unit/victim` (bank). The test now slows the memory's AW channel and counts, per bank, walker AWs chosen while a request write-back of the bank waited with fewer than four request AWs of the bank since its previous walker AW. It finds 7 such AWs on the large build and 4 on the small build (seed 66), while the bound checkers of the rule stay silent. Whether the test's view from the ports (a CleanShared accepted long before and not yet on AW counts as waiting) or the banks' holding of an already chosen walker write-back explains them has not been analysed |
 | corrected copies | each bank keeps one corrected copy for its correction pass, so a line with a single-bit error found while the copy is taken is corrected on a later read |
-| timing | `make synth` on main `f4405b4` reports -0.011 ns worst setup slack at 80 MHz on the slow corner, 17 failing endpoints. They are the tag RAM address pins of one bank, reached from the P1 operation register through the set check of the MSHR pass offer and the arbiter, and the last gate drives all 17 tag macros alone (2.65 ns). The PLRU paths pass there with 0.694 ns. The RTL merged after that run (the CR order hold, the refetch hold and the split of the bank modules) has not been synthesized. `syn/README.rst` lists the figures, the paths and the changes. |
 | wake-up of a miss waiting for a way | such a miss is woken by any release in its set, except while its port has another request waiting on the same MSHR for that MSHR's line (a line waiter, a merged reader or a WriteNoSnoop being prepared); it then waits for that MSHR to end, which can be a whole memory read longer (found by the bank unit random tests) |
 | order of a CR against a later write of the same core | the ingress holds a write back until the bank has taken every CR its core gave up to the write's AW, and the ingress checker asserts the rule (`cr_before_write`) in every test. Because the banks take every CR in the cycle after its handshake, no top-level test makes a write wait longer than one cycle for a CR, so only the ingress unit test (`CR order`, with the bank model holding the CR) exercises a long wait |
 | `test_commit_stall` on the large build | its reads complete up to 888 cycles later with commits than without, but that is not a stall. Hits and misses are the same in both runs. The workload asks 1.2 memory R beats per cycle, more than the channel carries, so reads queue in the memory model, which answers the due reads in random order, and one ID per core makes every read wait for the older ones. The first difference is one memory AR issued a cycle later, after which the order of every later memory response changes. `test_commit_stall_same_traffic` measures the stall itself |
