@@ -596,6 +596,7 @@
   `include "test_clean_double_walk.svh"
   `include "test_ecc_random_flips.svh"
   `include "test_refetch_busy_write.svh"
+  `include "test_refetch_partial_write.svh"
 
   // Dispatch, one process per test
   `FL2_TEST(test_ecc_single_data)
@@ -624,3 +625,4 @@
   `FL2_TEST(test_clean_double_walk)
   `FL2_TEST(test_ecc_random_flips)
   `FL2_TEST(test_refetch_busy_write)
+  `FL2_TEST(test_refetch_partial_write)
