@@ -393,6 +393,7 @@
       default: found = 1'b0;
     endcase
     if (!found) return;
+    set_request_count();
     run_generators();
     if (name == "rand_unsupported_only") begin
       wait_quiet();
@@ -411,6 +412,23 @@
       u_mem.clear_error_lines();
     end
   endtask
+
+  // +requests=N sets every test's request count per core. The cycle limit follows the
+  // count unless +max_cycles gives one.
+  localparam longint unsigned RANDOM_CYCLES_BASE = 20000;
+  localparam longint unsigned RANDOM_CYCLES_PER_REQUEST = 100;
+
+  function automatic void set_request_count();
+    int unsigned value;
+    if ($value$plusargs("requests=%d", value)) begin
+      tb_check(value > 0, "+requests must be at least 1");
+      gen_requests = value;
+    end
+    if (!$test$plusargs("max_cycles=")) begin
+      max_cycles = RANDOM_CYCLES_BASE + RANDOM_CYCLES_PER_REQUEST * gen_requests;
+    end
+    $display("random: %0d requests per core, cycle limit %0d", gen_requests, max_cycles);
+  endfunction
 
   function automatic void uc1_mix();
     gen_pause_check = 1'b1;
