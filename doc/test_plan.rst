@@ -49,7 +49,16 @@ Tests
    * - Use case 1 traffic
      - ``uc1_hot``, ``uc1_conflict``, ``uc1_all_types``, ``uc1_backpressure``,
        ``uc1_same_id``, ``uc1_wrap_quick_snoops``, ``uc1_reset``,
-       ``uc1_stress``
+       ``uc1_stress``. The plusarg ``+requests=N`` gives any random or use
+       case 1 test N requests per core instead of its own count. Each of
+       them stops with a failure at 20,000 cycles plus 100 per request of a
+       core, unless ``+max_cycles`` sets the limit.
+   * - Soak (``make soak``, not in CI)
+     - every random and use case 1 test on seeds 1 to 20 of both builds, and
+       ``uc1_stress``, ``uc1_conflict`` and ``uc1_all_types`` with 5,000
+       requests per core on seeds 1 to 5 of both builds. In the long run of
+       ``uc1_conflict`` on seed 1 of the small build (``make soak``) each of
+       its 48 lines was filled about 50 times.
    * - Directed
      - the tests in ``dv/tests/directed``, ``dv/tests/ecc`` and
        ``dv/tests/reconfig``, and the ``case_`` tests
@@ -370,7 +379,8 @@ tests run on the large and small builds but not on ``large_nobackdoor``.
      - ``test_ecc_double_dirty``, ``bank:data_double_error``
      - ``fl2_bank_cov.cover_data_double_dirty``
    * - Partial write onto a failed word
-     - ``test_partial_write_ecc``, ``test_refetch_busy_write``
+     - ``test_partial_write_ecc``, ``test_refetch_busy_write``,
+       ``test_refetch_partial_write``
      - ``fl2_bank_decide_cov.cover_merge_double_error``
    * - Dirty line lost on eviction, walk or clean
      - ``test_evict_double_dirty``, ``test_retire_double_dirty``,

@@ -42,6 +42,12 @@ TB_FILES := -F $(ROOT)/rtl/fl2_sva.f -F models/sram/sram.f -F models/axi_mem/axi
 SOAK_SEEDS ?= 20
 SOAK_BUILDS := large small
 SOAK_RESUME ?=
+# Long runs of three use case 1 tests. They simulate more than ten times the cycles of the other
+# runs, so they get their own wall-clock limit.
+SOAK_LONG_TESTS ?= uc1_stress uc1_conflict uc1_all_types
+SOAK_LONG_SEEDS ?= 5
+SOAK_LONG_REQUESTS ?= 5000
+SOAK_LONG_TIMEOUT ?= 2700
 
 # Coverage: the shipped builds with line, branch and cover point counters, every listed test
 # and the bank unit tests
@@ -68,7 +74,8 @@ test:
 	python3 tb/run_tests.py --build-dir $(BUILD_DIR) --jobs $(JOBS) --timeout $(TIMEOUT) \
 	  --builds $(BUILDS) --only "$(ONLY)" "$${failed[@]}"
 
-# Every random and use case 1 test on seeds 1 to SOAK_SEEDS, outside CI
+# Every random and use case 1 test on seeds 1 to SOAK_SEEDS, and the long runs on seeds 1 to
+# SOAK_LONG_SEEDS, outside CI
 soak:
 	@mkdir -p $(BUILD_DIR)
 	@for build in $(SOAK_BUILDS); do \
@@ -77,7 +84,9 @@ soak:
 	    { echo "build $$build failed, see $(BUILD_DIR)/build-$$build.log"; exit 1; }; \
 	done
 	python3 tb/run_tests.py --build-dir $(BUILD_DIR) --jobs $(JOBS) --timeout $(TIMEOUT) \
-	  --builds $(SOAK_BUILDS) --soak $(SOAK_SEEDS) --only "$(ONLY)" $(if $(SOAK_RESUME),--resume)
+	  --builds $(SOAK_BUILDS) --soak $(SOAK_SEEDS) --only "$(ONLY)" $(if $(SOAK_RESUME),--resume) \
+	  --soak-long-tests $(SOAK_LONG_TESTS) --soak-long-seeds $(SOAK_LONG_SEEDS) \
+	  --soak-long-requests $(SOAK_LONG_REQUESTS) --soak-long-timeout $(SOAK_LONG_TIMEOUT)
 
 $(addprefix build-,$(BUILDS)): build-%: $(BUILD_DIR)/%/Vfl2_tb
 

@@ -27,6 +27,25 @@ def soak_pick(seed):
     return seed * 37 % 97
 
 
+# Long soak runs set the request count per core and get their own wall-clock limit
+REQUESTS_PLUSARG = "+requests="
+
+
+def run_timeout(args, plusargs):
+    if args.soak_long_timeout and any(arg.startswith(REQUESTS_PLUSARG) for arg in plusargs):
+        return args.soak_long_timeout
+    return args.timeout
+
+
+def soak_extra(plusargs):
+    """Plusargs of a soak run besides the pick, as they appear in its progress line."""
+    return tuple(arg for arg in plusargs if not arg.startswith(PICK_PLUSARG))
+
+
+def soak_label(name, plusargs):
+    return name + "".join(soak_extra(plusargs))
+
+
 def run_label(name, plusargs):
     return " ".join([name] + [arg.lstrip("+") for arg in plusargs])
 
@@ -106,7 +125,7 @@ def run_one(args, build, name, seed, plusargs):
     try:
         with open(log_path, "w") as log:
             completed = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
-                                       timeout=args.timeout, check=False)
+                                       timeout=run_timeout(args, plusargs), check=False)
         code = completed.returncode
     except subprocess.TimeoutExpired:
         code = None
@@ -117,7 +136,7 @@ def run_one(args, build, name, seed, plusargs):
     for match in RESULT.finditer(text):
         pass
     if code is None:
-        result["note"] = f"killed after {args.timeout} s"
+        result["note"] = f"killed after {run_timeout(args, plusargs)} s"
     elif match is None:
         errors = [line for line in text.splitlines() if "%Error" in line or "Assertion" in line]
         result["note"] = (errors[0].strip() if errors else f"no result line, exit code {code}")
@@ -142,7 +161,7 @@ def run_one(args, build, name, seed, plusargs):
 
 
 def read_progress(path):
-    """Runs of an earlier soak: '<test> <build> <seed> PASS|FAIL [note]'."""
+    """Runs of an earlier soak: '<test>[+plusarg ...] <build> <seed> PASS|FAIL [note]'."""
     results = []
     with open(path) as handle:
         for line in handle:
@@ -150,8 +169,10 @@ def read_progress(path):
             if len(fields) < 4 or fields[3] not in ("PASS", "FAIL"):
                 continue
             seed = int(fields[2])
-            results.append({"name": fields[0], "build": fields[1], "seed": seed,
-                             "plusargs": (f"{PICK_PLUSARG}{soak_pick(seed)}",),
+            name, *extra = fields[0].split("+")
+            results.append({"name": name, "build": fields[1], "seed": seed,
+                             "plusargs": (f"{PICK_PLUSARG}{soak_pick(seed)}",
+                                          *("+" + arg for arg in extra)),
                              "passed": fields[3] == "PASS", "errors": "-",
                              "note": fields[4].strip() if len(fields) > 4 else ""})
     return results
@@ -161,13 +182,14 @@ def soak_summary(results, known):
     """One line per test and build: seeds passed and the failing seeds."""
     groups = {}
     for result in sorted(results, key=lambda result: result["seed"]):
-        groups.setdefault((result["name"], result["build"]), []).append(result)
+        label = soak_label(result["name"], result["plusargs"])
+        groups.setdefault((label, result["name"], result["build"]), []).append(result)
     failures = 0
     print()
     print(f"{'test':34} {'build':6} {'passed':>8}  failing seeds")
-    for (name, build), group in groups.items():
+    for (label, name, build), group in groups.items():
         failed = [result for result in group if not result["passed"]]
-        line = f"{name:34} {build:6} {len(group) - len(failed):>3} of {len(group):<3} "
+        line = f"{label:34} {build:6} {len(group) - len(failed):>3} of {len(group):<3} "
         if failed:
             first = failed[0]
             line += " " + " ".join(str(result["seed"]) for result in failed)
@@ -196,6 +218,12 @@ def main():
                         help="run every random and use case 1 test on seeds 1 to SOAK")
     parser.add_argument("--resume", action="store_true",
                         help="keep the runs a stopped soak finished and run the rest")
+    parser.add_argument("--soak-long-tests", nargs="*", default=[],
+                        help="tests the soak also runs with SOAK_LONG_REQUESTS requests per core")
+    parser.add_argument("--soak-long-seeds", type=int, default=0)
+    parser.add_argument("--soak-long-requests", type=int, default=0)
+    parser.add_argument("--soak-long-timeout", type=int, default=0,
+                        help="wall-clock limit of one long run, in seconds")
     parser.add_argument("--coverage-dir", default="",
                         help="write each run's coverage data to this folder")
     args = parser.parse_args()
@@ -214,32 +242,49 @@ def main():
     for path in sorted(glob.glob(os.path.join(args.case_dir, "*.case"))):
         name = "case_" + os.path.splitext(os.path.basename(path))[0]
         entries += [(build, name, 1, ()) for build in shipped]
-    if args.soak:
+    soaking = args.soak > 0 or args.soak_long_seeds > 0
+    if soaking:
         names = []
         for build, name, _, _ in entries:
             if name.startswith(("rand_", "uc1_")) and (build, name) not in names:
                 names.append((build, name))
-        # Seed by seed, so that a soak stopped early has covered every test alike
-        entries = [(build, name, seed, (f"{PICK_PLUSARG}{soak_pick(seed)}",))
-                   for seed in range(1, args.soak + 1) for build, name in names]
+        listed = {listed_name for _, listed_name in names}
+        unknown = [name for name in args.soak_long_tests if name not in listed]
+        if unknown or (args.soak_long_seeds and args.soak_long_requests < 1):
+            print(f"long soak runs: unknown tests {unknown} or no request count given")
+            return 1
+        # Seed by seed, so that a soak stopped early has covered every test alike. The long
+        # runs of a seed follow its short ones.
+        entries = []
+        for seed in range(1, max(args.soak, args.soak_long_seeds) + 1):
+            pick = f"{PICK_PLUSARG}{soak_pick(seed)}"
+            if seed <= args.soak:
+                entries += [(build, name, seed, (pick,)) for build, name in names]
+            if seed <= args.soak_long_seeds:
+                long_plusargs = (pick, f"{REQUESTS_PLUSARG}{args.soak_long_requests}")
+                entries += [(build, name, seed, long_plusargs) for build, name in names
+                            if name in args.soak_long_tests]
     if args.only:
         entries = [entry for entry in entries if args.only in entry[1]]
     known = read_known(os.path.join(here, "known_issues.txt"))
 
     progress = None
     finished = []
-    if args.soak:
+    if soaking:
         progress_path = os.path.join(args.build_dir, "soak-progress.txt")
         if args.resume and os.path.exists(progress_path):
             finished = read_progress(progress_path)
-            done = {(result["build"], result["name"], result["seed"]) for result in finished}
-            entries = [entry for entry in entries if entry[:3] not in done]
+            done = {(result["build"], result["name"], result["seed"],
+                     soak_extra(result["plusargs"])) for result in finished}
+            entries = [entry for entry in entries
+                       if (*entry[:3], soak_extra(entry[3])) not in done]
         progress = open(progress_path, "a" if args.resume else "w")
 
     def run_logged(entry):
         result = run_one(args, *entry)
         if progress is not None:
-            progress.write(f"{result['name']} {result['build']} {result['seed']} "
+            progress.write(f"{soak_label(result['name'], result['plusargs'])} "
+                           f"{result['build']} {result['seed']} "
                            f"{'PASS' if result['passed'] else 'FAIL ' + result['note']}\n")
             progress.flush()
         return result
@@ -247,7 +292,7 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(run_logged, entries))
 
-    if args.soak:
+    if soaking:
         return soak_summary(finished + results, known)
 
     # The coverage report checks that every run left its data

@@ -95,7 +95,7 @@ make -k -j4 --output-sync=target lint elab test mutants
 | `make test` | unit tests under `dv/unit/` and the top-level tests under `dv/` on both builds, fixed seeds, random initial state, assertions on, and two of them on the large build with the RAM wrappers compiled as synthesized (`large_nobackdoor`, without `FL2_SRAM_BACKDOOR`) |
 | `make perf-latency`, `make perf-bandwidth`, `make perf-stream` | the performance tests alone |
 | `make perf-commit`, `make perf-retire` | the top-level commit stall and way retirement measurements alone (`test_commit_stall` fails on the large build, see the known issues) |
-| `make soak` | every random and use case 1 test on seeds 1 to 20 on both builds, the bound checker watching a line picked from the seed, one summary line per test (not in CI) |
+| `make soak` | every random and use case 1 test on seeds 1 to 20 on both builds, and `uc1_stress`, `uc1_conflict` and `uc1_all_types` with 5,000 requests per core (`+requests=5000`, 2,700 s wall-clock limit per run) on seeds 1 to 5 of both builds, the bound checker watching a line picked from the seed, one summary line per test and request count (not in CI) |
 | `make mutants` | proves the equivalent rows, then applies each of the 30 planted one-line RTL faults to a copy of the RTL and runs its test, which must fail unless the row is waived (see `dv/mutants/README.rst`) |
 | `make coverage` | line and branch coverage of `rtl/` and the cover points of `doc/test_plan.rst`, over every top-level test on the large and small builds and the bank unit tests; fails under 90% or on a cover point that is missed (not in CI, see Coverage below) |
 | `make synth` | full-size synthesis of the large build and slow-corner timing (not in CI, 19 minutes on an otherwise quiet 8-core machine) |
