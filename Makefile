@@ -31,7 +31,7 @@ help:
 	@echo "make perf-retire     way retirement time and bandwidth loss under traffic, large build"
 	@echo "make mutants         planted one-line faults against their tests"
 	@echo "make coverage        line, branch and cover point coverage of the RTL over every top-level test"
-	@echo "make soak   every random and use case 1 test on 20 seeds, both builds (not part of CI)"
+	@echo "make soak   every random and use case 1 test on 20 seeds and three long use case 1 runs on 5 seeds, both builds (not part of CI)"
 	@echo "make model  Murphi protocol models (not part of CI)"
 	@echo "make formal SymbiYosys proofs of the coherence invariants on the formal build (not part of CI)"
 	@echo "make formal-walk     the proof harness driven at random in Verilator (part of make formal)"

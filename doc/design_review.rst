@@ -338,10 +338,14 @@ already handled, not built yet or still open.
      - ``tb_selftest`` (a holder bit cleared by the back door must be
        reported within two cycles), and every top-level test
    * - V3
-     - Random tests ran on one or two seeds each.
+     - Random tests ran on one or two seeds each, with a few hundred
+       requests per core, so a line was rarely evicted and refilled more
+       than a few times.
      - Missed test
      - ``make soak`` runs every random and use case 1 test on seeds 1 to 20
-       on both builds, outside CI.
+       on both builds, outside CI, and ``uc1_stress``, ``uc1_conflict`` and
+       ``uc1_all_types`` with 5,000 requests per core (``+requests``) on
+       seeds 1 to 5.
      - ``make soak``, result in the README
    * - V4
      - The RAM wrappers were simulated only with the back door define
