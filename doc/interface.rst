@@ -1038,19 +1038,27 @@ transaction has ended.
   from the creation of the write-back entry until its B.
 * W beats follow AW order without interleaving.
 * Write-backs caused by requests (victims, CleanShared, CleanInvalid) go out
-  ahead of the way walker's. Two arbiters apply this rule, one in each bank
-  over its own entries and one in the AXI4 master over the banks. While a
-  walker write-back waits at an arbiter, that arbiter lets at most four
-  request write-backs pass before it grants a walker write-back. An arbiter
-  that has no request write-back waiting grants a walker write-back at once.
-  A write-back waits at the bank arbiter from the cycle its entry is sealed
-  with its data in and no other write of its line is in flight, and at the
-  master from the cycle its bank offers it. Each bank holds the write-back it
-  granted until the master takes it, so a request write-back that becomes
-  ready after its bank granted a walker write-back waits behind that one.
-  The share of walker write-backs over a stretch of time therefore depends on
-  how often request write-backs are waiting, and the rule gives no bound on
-  it.
+  ahead of the way walker's, with a bounded wait for the walker. Two arbiters
+  apply this rule, one in each bank over its own entries and one in the AXI4
+  master over the banks. A write-back waits at the bank arbiter from the
+  cycle its entry is sealed with its data in and no other write of its line
+  is in flight until the bank grants it, and at the master while its bank
+  offers it. Each arbiter counts the request write-backs it grants while a
+  walker write-back waits there, and clears the count when it grants a
+  walker write-back. When a walker write-back waits, the arbiter grants a
+  walker write-back if no request write-back waits or the count has reached
+  four, and a request write-back otherwise. A bank grants in every cycle in
+  which a write-back waits and its AW register is empty or being taken by
+  the master. The order among write-backs of one kind is free.
+* Each bank holds the write-back it granted until the master takes it, so a
+  request write-back that starts to wait after its bank granted a walker
+  write-back goes out behind that one. The AXI port therefore does not show
+  whether the rule was kept. For example, bank 0 grants a walker write-back
+  while none of its request write-backs waits, a CleanShared that core 0
+  sent long before reaches the bank and starts to wait one cycle later, and
+  the walker's AW still goes first. The share of walker write-backs over a
+  stretch of time depends on how often request write-backs wait, and the
+  rule gives no bound on it.
 * ``mem_rready`` and ``mem_bready`` may be low at times. The memory must
   accept W beats before or after their AW, as in AXI.
 
