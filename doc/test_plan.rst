@@ -327,14 +327,96 @@ Victims and memory
      - ``test_retire_write_priority``, ``unit axi``, ``unit victim``, and
        the priority assertions of ``fl2_victim_sva`` and
        ``fl2_axi_master_sva`` in every test
-     - none. Only the unit tests were seen to make a walker write-back wait
-       for four request write-backs
+     - none. ``test_retire_write_priority`` counts the walker's turns over
+       waiting request write-backs at each arbiter and fails without one
+       in the banks and one in the master
    * - Memory read and write errors
      - ``test_mem_read_error``, ``test_mem_write_error``,
        ``rand_memory_errors``, ``bank:fill_error``
      - ``fl2_top_cov.cover_mem_read_error``,
        ``fl2_top_cov.cover_mem_write_error``,
        ``fl2_bank_decide_cov.cover_fill_error``
+
+The priority rule of the AXI4 master section is kept or broken at the two
+arbiters, where write-backs wait, and the memory port does not show it.
+``test_retire_write_priority`` therefore watches the write-back entries of
+every bank and the offers of the banks to the master. It retires a fully
+dirty way while every core sends CleanShared for its own L2-dirty lines, and
+the memory takes an AW in about one cycle of seven and answers B after 20
+to 24 cycles. It checks every grant of both arbiters against the rule and
+prints, for each arbiter, how often a request write-back passed a waiting
+walker write-back and how often the walker's turn came over waiting request
+write-backs. With the usual 20 to 60 cycles of latency a bank seldom holds
+five request write-backs behind a walker write-back, and on the small build
+(seeds 66 and 67) each bank then took that turn at most twice per run.
+
+An earlier version of the test judged the rule from the ports. It counted a
+walker AW as forbidden when fewer than four request AWs of its bank had gone
+out since the bank's previous walker AW, and a CleanShared of the bank taken
+by its port 128 or more cycles before was not yet on AW. On seed 66 it
+counted 4 walker AWs on the small build and 7 on the large build, and a
+trace of the entries showed that every one of them was granted by its bank
+while none of the bank's request write-backs waited. At the master each of
+them was either the only kind offered or took its turn after four passes.
+The port view goes wrong in two ways. A bank grants its next write-back when
+the master takes the previous one, which can be many cycles before that one
+appears on AW, and a CleanShared can spend several hundred cycles between
+its port and its bank, holding no write-back entry all that time. The first
+table is a case of the first kind (small build, bank 0), and the second one
+of the second kind (small build, bank 1).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Walker write-back of line ``80020400``, bank 0
+   * - 2385, 2452, 2513
+     - Ports take CleanShared of ``40018f00``, ``40421480`` and ``40031e00``
+   * - 2624
+     - The master takes the bank's request write-back of ``4003a300``
+   * - 2625 to 2627
+     - The three CleanShareds reach bank 0 and get write-back entries
+   * - 2628
+     - The walker write-back waits and is granted at once, because no
+       request write-back of the bank waits
+   * - 2629 to 2631
+     - The three request write-backs start to wait, behind the walker's
+   * - 2634
+     - ``4003a300`` on AW. The earlier test took the walker's grant to be at
+       2632
+   * - 2670
+     - The master takes the walker write-back. Bank 1 offers a walker
+       write-back too, so no request write-back waits at the master
+   * - 2678
+     - Walker AW, after three request AWs of bank 0 since its previous one
+   * - 2687, 2695, 2702
+     - AWs of ``40421480``, ``40031e00`` and ``40018f00``
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Walker write-back of line ``80018340``, bank 1
+   * - 2467, 2530, 2563
+     - Ports take CleanShared of ``400256c0``, ``400360c0`` and ``4043e640``
+   * - 2615
+     - The walker write-back starts to wait
+   * - 2648
+     - Bank 1 grants another walker write-back (``800142c0``) with no
+       request write-back waiting, and clears its count
+   * - 2702 to 2720
+     - Bank 1 grants three request write-backs past the waiting one
+   * - 2731
+     - Bank 1 grants the walker write-back, because no request write-back
+       of the bank waits
+   * - 2741
+     - The master takes it, with only walker write-backs offered
+   * - 2749
+     - Walker AW, after three request AWs of bank 1 since its previous one
+   * - 2815, 2816, 2997
+     - The three CleanShareds reach bank 1
 
 Array errors
 ------------

@@ -2,39 +2,134 @@
 
   localparam int unsigned PRIORITY_LINES = 48;
   localparam int unsigned PRIORITY_IN_FLIGHT = 8;
-
-  // Request write-backs a waiting walker write-back lets pass, and the entries of a bank that
-  // internal work never takes
   localparam int unsigned PRIORITY_PASSES = 4;
-  localparam int unsigned PRIORITY_REQUEST_ENTRIES = WB_ENTRIES / 2;
 
-  // The memory takes an AW in about one cycle of seven, so request write-backs queue in the
-  // banks and the walker's turn after four of them is used
+  // The memory takes an AW in about one cycle of seven, so write-backs queue in the banks.
+  // Its B comes early, so a bank gets its request entries back soon enough for five of them
+  // to wait behind one walker write-back. With the usual 20 to 60 cycles each bank took the
+  // walker's turn over waiting requests at most twice per run.
   localparam int unsigned PRIORITY_AW_STALL = 85;
+  localparam int unsigned PRIORITY_LATENCY_MIN = 20;
+  localparam int unsigned PRIORITY_LATENCY_MAX = 24;
 
-  // A bank loads its next AW when the master takes its previous one, which the master does
-  // once its output register has handed the AW before it to the memory. The other spans are
-  // generous because the port does not show them: a CleanShared accepted PRIORITY_AGE cycles
-  // ago has reached its bank and claims an entry if one is free, and an entry freed by a B is
-  // claimed and sealed within PRIORITY_SETTLE cycles.
-  localparam int unsigned PRIORITY_TAKE = 2;
-  localparam int unsigned PRIORITY_AGE = 128;
-  localparam int unsigned PRIORITY_SETTLE = 64;
+  // Priority watch at both arbiters, built from the entries and the bank offers. A write-back
+  // waits at its bank from the cycle its entry is sealed with its data in and no other write
+  // of its line is in flight, and at the master while its bank offers it. Index NUM_BANKS
+  // stands for the master.
+  typedef struct {
+    int unsigned requests;
+    int unsigned walkers;
+    int unsigned passes;
+    int unsigned turns;
+    int unsigned free;
+    int unsigned forbidden;
+  } priority_count_t;
 
-  // Memory B of each write ID, for the entries in flight
-  mem_record_t priority_b_log[$];
+  localparam int unsigned PRIORITY_MASTER = NUM_BANKS;
 
-  // Request lines with the cycles of their CleanShared AR, memory AW and memory B
-  bit priority_lines[line_addr_t];
-  longint unsigned priority_ar[line_addr_t];
-  longint unsigned priority_aw[line_addr_t];
-  longint unsigned priority_b[line_addr_t];
+  bit priority_on = 1'b0;
+  priority_count_t priority_count[NUM_BANKS + 1];
+  int unsigned priority_streak[NUM_BANKS + 1];
 
-  always @(posedge clk) begin
-    if (rst_n && reconfig_watch && mem_bvalid && mem_bready) begin
-      priority_b_log.push_back('{tb_cycle, '0, mem_bid});
+  function automatic string priority_arbiter(int unsigned arbiter);
+    return arbiter == PRIORITY_MASTER ? "the AXI master" : $sformatf("bank %0d", arbiter);
+  endfunction
+
+  // One grant against the rule. The streak counts the request write-backs granted while a
+  // walker write-back waited, since the arbiter last granted a walker write-back.
+  function automatic void priority_grant(int unsigned arbiter, bit walker, bit request_waiting,
+                                         bit walker_waiting);
+    if (walker) begin
+      priority_count[arbiter].walkers++;
+      if (!request_waiting) begin
+        priority_count[arbiter].free++;
+      end else if (priority_streak[arbiter] >= PRIORITY_PASSES) begin
+        priority_count[arbiter].turns++;
+      end else begin
+        priority_count[arbiter].forbidden++;
+        tb_error($sformatf("%s granted a walker write-back over a waiting request write-back after %0d passes",
+                           priority_arbiter(arbiter), priority_streak[arbiter]));
+      end
+      priority_streak[arbiter] = 0;
+      return;
+    end
+    priority_count[arbiter].requests++;
+    if (!walker_waiting) return;
+    if (priority_streak[arbiter] >= PRIORITY_PASSES) begin
+      priority_count[arbiter].forbidden++;
+      tb_error($sformatf("%s granted a request write-back while a walker write-back waited after %0d passes",
+                         priority_arbiter(arbiter), priority_streak[arbiter]));
+    end
+    priority_count[arbiter].passes++;
+    priority_streak[arbiter]++;
+  endfunction
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : gen_priority_bank
+    logic [WB_ENTRIES-1:0] waiting_before;
+    logic [WB_ENTRIES-1:0] walker_before;
+    logic free_before;
+
+    // A bank grants in the cycle before its AW register shows the entry
+    always @(posedge clk) begin
+      logic [WB_ENTRIES-1:0] waiting;
+      int unsigned granted;
+      for (int e = 0; e < WB_ENTRIES; e++) begin
+        waiting[e] = u_dut.gen_bank[b].u_bank.u_victim.valid[e] &&
+            u_dut.gen_bank[b].u_bank.u_victim.sealed[e] &&
+            u_dut.gen_bank[b].u_bank.u_victim.copied[e] &&
+            u_dut.gen_bank[b].u_bank.u_victim.dirty[e] &&
+            !u_dut.gen_bank[b].u_bank.u_victim.failed[e] &&
+            !u_dut.gen_bank[b].u_bank.u_victim.aw_sent[e];
+        for (int f = 0; f < WB_ENTRIES; f++) begin
+          if (f != e && u_dut.gen_bank[b].u_bank.u_victim.valid[f] &&
+              u_dut.gen_bank[b].u_bank.u_victim.aw_sent[f] &&
+              u_dut.gen_bank[b].u_bank.u_victim.line[f] ==
+              u_dut.gen_bank[b].u_bank.u_victim.line[e]) begin
+            waiting[e] = 1'b0;
+          end
+        end
+      end
+      if (!rst_n || !priority_on) begin
+        free_before <= 1'b0;
+      end else begin
+        if (free_before && u_dut.mem_bus.aw_valid[b]) begin
+          granted = int'(u_dut.mem_bus.aw_id[b]);
+          if (!waiting_before[granted]) begin
+            tb_error($sformatf("bank %0d granted write-back entry %0d, which did not wait", b,
+                               granted));
+          end
+          priority_grant(b, walker_before[granted], (waiting_before & ~walker_before) != '0,
+                         (waiting_before & walker_before) != '0);
+        end else if (free_before && waiting_before != '0) begin
+          tb_error($sformatf("bank %0d left its write-back entries %b waiting with its AW register free",
+                             b, waiting_before));
+        end
+        free_before <= !u_dut.mem_bus.aw_valid[b] || u_dut.mem_bus.aw_ready[b];
+      end
+      waiting_before <= waiting;
+      walker_before <= u_dut.gen_bank[b].u_bank.u_victim.work;
     end
   end
+
+  always @(posedge clk) begin
+    logic [NUM_BANKS-1:0] walker;
+    logic [NUM_BANKS-1:0] request;
+    if (rst_n && priority_on) begin
+      walker  = u_dut.mem_bus.aw_valid & u_dut.mem_bus.aw_work;
+      request = u_dut.mem_bus.aw_valid & ~u_dut.mem_bus.aw_work;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (!u_dut.mem_bus.aw_valid[b] || !u_dut.mem_bus.aw_ready[b]) continue;
+        priority_grant(PRIORITY_MASTER, walker[b], request != '0, walker != '0);
+      end
+    end
+  end
+
+  function automatic void priority_clear();
+    foreach (priority_count[a]) begin
+      priority_count[a] = '{0, 0, 0, 0, 0, 0};
+      priority_streak[a] = 0;
+    end
+  endfunction
 
   addr_t priority_pool[NUM_CORES][$];
   int unsigned priority_running = 0;
@@ -60,39 +155,11 @@
     priority_running--;
   endtask
 
-  // A request write-back of the bank was sealed and waiting at every cycle from first to last:
-  // one of its CleanShareds was old and not yet on AW, and fewer request write-backs of the
-  // bank than the entries kept for requests were between AW and B, so that CleanShared or
-  // another one held an entry and was not yet on AW
-  function automatic bit priority_request_waiting(int unsigned bank, longint unsigned first,
-                                                  longint unsigned last);
-    bit old_pending;
-    int unsigned in_flight;
-    if (first < PRIORITY_SETTLE + PRIORITY_AGE) return 1'b0;
-    old_pending = 1'b0;
-    foreach (priority_lines[line]) begin
-      if (int'(addr_bank(line_base(line))) != int'(bank) || !priority_ar.exists(line) ||
-          !priority_aw.exists(line)) continue;
-      if (priority_ar[line] + PRIORITY_AGE <= first && priority_aw[line] > last) old_pending = 1'b1;
-    end
-    if (!old_pending) return 1'b0;
-    for (longint unsigned at = first - PRIORITY_SETTLE; at <= last; at++) begin
-      in_flight = 0;
-      foreach (priority_lines[line]) begin
-        if (int'(addr_bank(line_base(line))) != int'(bank) || !priority_aw.exists(line)) continue;
-        if (priority_aw[line] <= at && (!priority_b.exists(line) || priority_b[line] > at)) begin
-          in_flight++;
-        end
-      end
-      if (in_flight >= PRIORITY_REQUEST_ENTRIES) return 1'b0;
-    end
-    return 1'b1;
-  endfunction
-
   task automatic test_retire_write_priority();
     fl2_tb_req reqs[$];
     bit walker_line[line_addr_t];
     bit request_line[line_addr_t];
+    bit written_back[line_addr_t];
     longint unsigned cycles;
     longint unsigned first;
     longint unsigned last;
@@ -102,12 +169,9 @@
     int unsigned other_aws;
     int unsigned walker_inside;
     int unsigned request_inside;
-    int unsigned pressed;
-    int unsigned forbidden;
-    int unsigned passes[NUM_BANKS];
-    int previous[NUM_BANKS];
-    longint unsigned chosen;
-    int unsigned bank;
+    int unsigned bank_writes[NUM_BANKS];
+    int unsigned bank_turns;
+    int unsigned granted;
     addr_t addr;
 
     reconfig_setup();
@@ -137,7 +201,9 @@
 
     // Every core cleans its lines while the walker writes the way back
     reconfig_logs_clear();
-    priority_b_log.delete();
+    priority_clear();
+    priority_on = 1'b1;
+    u_mem.set_latency(PRIORITY_LATENCY_MIN, PRIORITY_LATENCY_MAX);
     u_mem.set_backpressure(0, PRIORITY_AW_STALL, 0, 0, 0);
     retire_start(RETIRE_WAY);
     priority_running = NUM_CORES;
@@ -150,9 +216,11 @@
     retire_finish(30000, 1'b0, status, cycles);
     while (priority_running > 0) @(posedge clk);
     wait_quiet();
+    priority_on = 1'b0;
     u_mem.set_backpressure(0, 0, 0, 0, 0);
+    u_mem.set_latency(20, 60);
 
-    // Memory writes from the first to the last request write-back
+    // Memory writes, and the stretch from the first to the last request write-back
     walker_aws = 0;
     request_aws = 0;
     other_aws = 0;
@@ -161,6 +229,7 @@
     foreach (mem_aw_log[i]) begin
       if (request_line.exists(mem_aw_log[i].line)) begin
         request_aws++;
+        written_back[mem_aw_log[i].line] = 1'b1;
         if (first == 0) first = mem_aw_log[i].cycle;
         last = mem_aw_log[i].cycle;
       end else if (walker_line.exists(mem_aw_log[i].line)) begin
@@ -177,74 +246,36 @@
       else if (walker_line.exists(mem_aw_log[i].line)) walker_inside++;
     end
 
-    // Lifetime of every request write-back: CleanShared AR, memory AW and memory B
-    priority_lines = request_line;
-    priority_ar.delete();
-    priority_aw.delete();
-    priority_b.delete();
-    foreach (mem_aw_log[i]) begin
-      if (!request_line.exists(mem_aw_log[i].line)) continue;
-      priority_aw[mem_aw_log[i].line] = mem_aw_log[i].cycle;
-      foreach (priority_b_log[j]) begin
-        if (priority_b_log[j].id == mem_aw_log[i].id &&
-            priority_b_log[j].cycle > mem_aw_log[i].cycle) begin
-          priority_b[mem_aw_log[i].line] = priority_b_log[j].cycle;
-          break;
-        end
-      end
+    foreach (bank_writes[b]) bank_writes[b] = 0;
+    foreach (mem_aw_log[i]) bank_writes[addr_bank(line_base(mem_aw_log[i].line))]++;
+    bank_turns = 0;
+    foreach (priority_count[a]) begin
+      if (a < PRIORITY_MASTER) bank_turns += priority_count[a].turns;
+      $display("%s: %0d request write-backs passed a waiting walker write-back, %0d walker write-backs were granted over waiting request write-backs after %0d passes and %0d with none waiting, %0d grants broke the rule",
+               priority_arbiter(a), priority_count[a].passes, priority_count[a].turns,
+               PRIORITY_PASSES, priority_count[a].free, priority_count[a].forbidden);
     end
-    for (int c = 0; c < NUM_CORES; c++) begin
-      foreach (priority_pool[c][i]) begin
-        addr = priority_pool[c][i];
-        if (ace_accept_cycle[c].exists(addr_line(addr))) begin
-          priority_ar[addr_line(addr)] = ace_accept_cycle[c][addr_line(addr)];
-        end
-      end
-    end
-
-    // A walker AW breaks the rule only if a request write-back of its bank certainly waited
-    // when the bank chose it, and fewer than four of them went since the bank's previous
-    // walker AW. The master's own count is not visible at the port.
-    pressed = 0;
-    forbidden = 0;
-    foreach (passes[b]) passes[b] = 0;
-    foreach (previous[b]) previous[b] = -1;
-    foreach (mem_aw_log[i]) begin
-      bank = int'(addr_bank(line_base(mem_aw_log[i].line)));
-      if (request_line.exists(mem_aw_log[i].line)) begin
-        passes[bank]++;
-      end else if (walker_line.exists(mem_aw_log[i].line)) begin
-        chosen = previous[bank] > 0 ? mem_aw_log[previous[bank] - 1].cycle : 0;
-        if (chosen > PRIORITY_TAKE &&
-            priority_request_waiting(bank, chosen - PRIORITY_TAKE, mem_aw_log[i].cycle)) begin
-          pressed++;
-          if (passes[bank] < PRIORITY_PASSES) begin
-            forbidden++;
-            tb_error($sformatf("walker AW of line %08h (bank %0d) at cycle %0d after %0d request AWs of its bank, while a request write-back of the bank waited",
-                               line_base(mem_aw_log[i].line), bank, mem_aw_log[i].cycle,
-                               passes[bank]));
-          end
-        end
-        passes[bank] = 0;
-      end
-      previous[bank] = i;
-    end
-
     $display("retirement of a dirty way with %0d CleanShared write-backs from %0d cores (%0d in flight each) done after %0d cycles",
              NUM_CORES * PRIORITY_LINES, NUM_CORES, PRIORITY_IN_FLIGHT, cycles);
     $display("memory writes: %0d by the walker, %0d by requests, %0d others. From the first to the last request write-back (cycles %0d to %0d) %0d by requests and %0d by the walker.",
              walker_aws, request_aws, other_aws, first, last, request_inside, walker_inside);
-    $display("%0d walker write-backs were chosen while a request write-back of their bank waited, %0d of them with fewer than %0d request write-backs of the bank since its previous walker write-back",
-             pressed, forbidden, PRIORITY_PASSES);
-    tb_check(request_aws == NUM_CORES * PRIORITY_LINES, $sformatf(
-             "%0d request write-backs, %0d expected", request_aws, NUM_CORES * PRIORITY_LINES));
+
+    tb_check(request_aws == NUM_CORES * PRIORITY_LINES && written_back.num() == request_aws,
+             $sformatf("%0d request write-backs of %0d lines, %0d expected", request_aws,
+                       written_back.num(), NUM_CORES * PRIORITY_LINES));
     tb_check(walker_aws == NUM_BANKS * SETS_PER_BANK, $sformatf(
              "%0d walker write-backs, %0d expected", walker_aws, NUM_BANKS * SETS_PER_BANK));
     tb_check(other_aws == 0, $sformatf("%0d memory writes of other lines", other_aws));
-    tb_check(priority_b.num() == request_aws, $sformatf(
-             "%0d of %0d request write-backs have a B", priority_b.num(), request_aws));
-    tb_check(pressed >= NUM_BANKS, $sformatf(
-             "only %0d walker write-backs were chosen while request write-backs of their bank waited, so the two hardly competed",
-             pressed));
+
+    // Every write-back was seen at both arbiters, and the walker's turn came at both
+    foreach (priority_count[a]) begin
+      granted = priority_count[a].requests + priority_count[a].walkers;
+      tb_check(granted == (a < PRIORITY_MASTER ? bank_writes[a] : mem_aw_log.size()), $sformatf(
+               "%s granted %0d write-backs, %0d memory writes", priority_arbiter(a), granted,
+               a < PRIORITY_MASTER ? bank_writes[a] : mem_aw_log.size()));
+    end
+    tb_check(bank_turns > 0, "no bank granted a walker write-back over a waiting request write-back");
+    tb_check(priority_count[PRIORITY_MASTER].turns > 0,
+             "the AXI master granted no walker write-back over a waiting request write-back");
     recommission(RETIRE_WAY, 1'b0);
   endtask
