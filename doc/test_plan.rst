@@ -375,7 +375,7 @@ of the second kind (small build, bank 1).
      - Ports take CleanShared of ``40018f00``, ``40421480`` and ``40031e00``
    * - 2624
      - The master takes the bank's request write-back of ``4003a300``
-   * - 2625 to 2627
+   * - 2625 to 2629
      - The three CleanShareds reach bank 0 and get write-back entries
    * - 2628
      - The walker write-back waits and is granted at once, because no
