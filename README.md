@@ -117,7 +117,7 @@ SG13G2 PDK under `$PDK_ROOT`.
 | commit stall at the top level, worst extra delay of a read, on hit and miss traffic that the commits cannot change (`test_commit_stall_same_traffic`) | at most 16 cycles | 1 cycle on both builds (large 15 commits and 600 reads, small 22 commits and 200 reads) | `make perf-commit` |
 | retirement walk of one way in one bank under random traffic, bank unit test (`retire_walk`), large build | none for one bank (2,000 cycles for the whole block under use case 1 traffic) | 549 to 559 cycles | `make -C dv/unit/bank test` |
 | retirement of a way one of whose lines every core keeps busy with ReadUnique, large build (`test_walker_busy_line`) | within 2,000 cycles of the APB write | 525 cycles, with one ReadUnique of the line completing between the RETIRE write and the walker's write-back of it | `make -C dv test ONLY=test_walker_busy_line BUILDS=large` |
-| walker AWs that a bank chose while one of its request write-backs waited, with fewer than four request AWs of the bank since its previous walker AW, while a fully dirty way retires, every core cleans L2-dirty lines and the memory takes AWs slowly (`test_retire_write_priority`, seed 66) | none | 7 on the large build and 4 on the small build, each after one to three request AWs of its bank (the test fails, see `dv/known_issues.txt`) | `make -C dv test ONLY=test_retire_write_priority` |
+| write-back grants that break the priority rule at the bank and master arbiters, while a fully dirty way retires, every core cleans L2-dirty lines and the memory takes AWs slowly and answers B early (`test_retire_write_priority`, seeds 66 to 68) | none stated, the rule allows none | 0 on either build. The walker's turn over waiting request write-backs came 12 to 19 times in the banks and 9 to 13 times in the master on the large build, and 3 to 6 and 2 to 3 times on the small build | `make -C dv test ONLY=test_retire_write_priority` |
 | streaming misses, large build | none stated | 25 lines per 100 cycles, memory R channel busy 100% | `make perf-stream` |
 | way retirement under use case 1 traffic, large build | done within 2,000 cycles of the APB write | 1,491 cycles (256 dirty lines, 1,024 W beats), use case 1 traffic that uses no W beats of its own | `make perf-retire` |
 | bandwidth lost to the retirement, same traffic and seed without retirement | at most 15% | 8.2% (2.09 to 1.92 ACE data beats per cycle) | `make perf-retire` |
@@ -241,7 +241,6 @@ but do not fail it. The other known issues are:
 | issue | reason |
 |---|---|
 | write into a busy clean line | a WriteBack or WriteClean whose strobes cover whole 64-bit words but not the whole line, arriving while another transaction holds the clean line, is still written without the merge read, so a failed word it skips is not refetched and the line turns L2-dirty around it (bank unit test `refetch_busy_write`, where the waiting ReadShared gets SLVERR). A write with strobes inside a word takes the merge read on that path, but a failure it finds answers the write SLVERR and drops the owner's data (found by reading the RTL, no test). Neither can simply wait for a refetch, because the transaction holding the line may be waiting for that write and the refetch cannot start while the line is held, so the fix needs that transaction to refetch the line itself |
-| walker write-backs among request write-backs | `test_retire_write_priority` bounds the walker write-backs between the first and last request write-back by one per four request write-backs, which holds only if request write-backs wait all the time. The priority rule (AXI4 master section of the specification) orders only write-backs that wait at an arbiter. In the failing run (small build, seed 66) every one of the 256 walker AWs was granted with no request write-back waiting at its bank or at the master, so the RTL keeps the rule and the count of the test does not follow from it. The bound checkers of `fl2_victim` and `fl2_axi_master` check the rule at every grant and pass in that run and in the large build's run (66 walker AWs among 192). Neither in that run nor in four other retirement and maintenance tests probed on the small build did a walker AW wait for request AWs, so the four-pass turn is exercised only by the unit tests `dv/unit/axi` (master) and `dv/unit/victim` (bank). The test now slows the memory's AW channel and counts, per bank, walker AWs chosen while a request write-back of the bank waited with fewer than four request AWs of the bank since its previous walker AW. It finds 7 such AWs on the large build and 4 on the small build (seed 66), while the bound checkers of the rule stay silent. Whether the test's view from the ports (a CleanShared accepted long before and not yet on AW counts as waiting) or the banks' holding of an already chosen walker write-back explains them has not been analysed |
 | corrected copies | each bank keeps one corrected copy for its correction pass, so a line with a single-bit error found while the copy is taken is corrected on a later read |
 | timing | `make synth` on main `f4405b4` reports -0.011 ns worst setup slack at 80 MHz on the slow corner, 17 failing endpoints. They are the tag RAM address pins of one bank, reached from the P1 operation register through the set check of the MSHR pass offer and the arbiter, and the last gate drives all 17 tag macros alone (2.65 ns). The PLRU paths pass there with 0.694 ns. The RTL merged after that run (the CR order hold, the refetch hold and the split of the bank modules) has not been synthesized. `syn/README.rst` lists the figures, the paths and the changes. |
 | wake-up of a miss waiting for a way | such a miss is woken by any release in its set, except while its port has another request waiting on the same MSHR for that MSHR's line (a line waiter, a merged reader or a WriteNoSnoop being prepared); it then waits for that MSHR to end, which can be a whole memory read longer (found by the bank unit random tests) |
