@@ -306,9 +306,12 @@ already handled, not built yet or still open.
      - Request write-backs go first, but a waiting walker write-back takes
        the next AW after four request AWs, in its bank and again in the
        AXI master.
-     - Fixed, AXI unit test (exact order against a reference count). The
-       retirement limit still holds in ``make perf-retire``, whose traffic
-       writes nothing, so it does not exercise the priority.
+     - Fixed, AXI unit test (exact order against a reference count), victim
+       unit test, and ``test_retire_write_priority``, which checks every
+       grant of the bank and master arbiters against the rule while a dirty
+       way retires under clean traffic. The retirement limit still holds in
+       ``make perf-retire``, whose traffic writes nothing, so it does not
+       exercise the priority.
    * - V1
      - The case files replay the counterexamples of the protocol models, but
        the case format could not set allocation masks, so the cases that

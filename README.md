@@ -241,6 +241,7 @@ but do not fail it. The other known issues are:
 | issue | reason |
 |---|---|
 | write into a busy clean line | a WriteBack or WriteClean whose strobes cover whole 64-bit words but not the whole line, arriving while another transaction holds the clean line, is still written without the merge read, so a failed word it skips is not refetched and the line turns L2-dirty around it (bank unit test `refetch_busy_write`, where the waiting ReadShared gets SLVERR). A write with strobes inside a word takes the merge read on that path, but a failure it finds answers the write SLVERR and drops the owner's data (found by reading the RTL, no test). Neither can simply wait for a refetch, because the transaction holding the line may be waiting for that write and the refetch cannot start while the line is held, so the fix needs that transaction to refetch the line itself |
+| CleanShared from port to bank | in `test_retire_write_priority`, where a way retires while every core cleans L2-dirty lines and the memory takes AWs slowly, CleanShared requests reached their bank up to 530 cycles after the port accepted them (line 400256c0, small build, seed 66). The time was seen in a probe of the write-back arbiters and has not been analysed, so whether it is queueing behind busy lines, a full write-back buffer or something slower than the specification intends is not known |
 | corrected copies | each bank keeps one corrected copy for its correction pass, so a line with a single-bit error found while the copy is taken is corrected on a later read |
 | wake-up of a miss waiting for a way | such a miss is woken by any release in its set, except while its port has another request waiting on the same MSHR for that MSHR's line (a line waiter, a merged reader or a WriteNoSnoop being prepared); it then waits for that MSHR to end, which can be a whole memory read longer (found by the bank unit random tests) |
 | order of a CR against a later write of the same core | the ingress holds a write back until the bank has taken every CR its core gave up to the write's AW, and the ingress checker asserts the rule (`cr_before_write`) in every test. Because the banks take every CR in the cycle after its handshake, no top-level test makes a write wait longer than one cycle for a CR, so only the ingress unit test (`CR order`, with the bank model holding the CR) exercises a long wait |
