@@ -565,6 +565,7 @@ module fl2_bank
       .read_tag(read_tag),
       .read_checked(read_checked),
       .refetch_event(refetch_event),
+      .merge_start(mshr_cmd.cmd == MCMD_MERGE_START),
       .refetch_busy(refetch_busy),
       .refetch_queued(refetch_queued),
       .refetch_queued_way(refetch_queued_way),

@@ -274,7 +274,15 @@ module fl2_bank_decide
           end else if (line_busy) begin
             // Line held by a transaction
             if (p1_op.op inside {OP_WRITE_BACK, OP_WRITE_CLEAN}) begin
-              if (hit && writer_is_owner && !p1_op.partial) begin
+              if (hit && writer_is_owner && p1_cam.line_refetch && p1_op.partial) begin
+                // A merge read would find the failed word, so the write comes back after
+                // the refetch. It cannot wait in line, because a snooping transaction
+                // after the refetch may be waiting for exactly this write.
+                n_rsp_valid = 1'b1;
+                n_rsp_kind  = RSP_NACK;
+                n_self_wake = 1'b1;
+              end else if (hit && writer_is_owner && (p1_cam.line_refetch || !merge_write)) begin
+                // An open refetch fills only the words that no merged write covers
                 n_rsp_valid = 1'b1;
                 n_data_we = 1'b1;
                 n_word_mask = strb_words(p1_strb);
@@ -283,13 +291,6 @@ module fl2_bank_decide
                 n_entry = write_entry;
                 n_mcmd.cmd = MCMD_WROTE;
                 n_mcmd.idx = p1_cam.line_idx;
-              end else if (hit && writer_is_owner && p1_cam.line_refetch) begin
-                // A merge read would find the failed word, so the write comes back after
-                // the refetch. It cannot wait in line, because a snooping transaction
-                // after the refetch may be waiting for exactly this write.
-                n_rsp_valid = 1'b1;
-                n_rsp_kind  = RSP_NACK;
-                n_self_wake = 1'b1;
               end else if (hit && writer_is_owner) begin
                 n_read = 1'b1;
                 n_to_stage = 1'b1;
@@ -533,6 +534,11 @@ module fl2_bank_decide
             n_rsp_kind  = RSP_NACK;
             n_rsp_mshr  = '0;
             n_self_wake = 1'b1;
+          end else if (p1_info.merge_error && !p1_info.refilled && hit && !entry.dirty) begin
+            // The transaction holding the line may be waiting for this write, so the write
+            // keeps the staging register and that MSHR reads the line from memory under it
+            n_rsp_valid = 1'b0;
+            n_mcmd.cmd  = MCMD_MERGE_REFILL;
           end else if (p1_info.merge_error || !hit) begin
             n_rsp_error = 1'b1;
           end else begin

@@ -30,6 +30,7 @@ module fl2_bank_errors
 
     // Refetch of a failed clean line
     input logic refetch_event,
+    input logic merge_start,
     input logic refetch_busy,
     input line_addr_t refetch_queued,
     input way_idx_t refetch_queued_way,
@@ -243,9 +244,20 @@ module fl2_bank_errors
   assign read_tag = p2_read_entry.tag;
   assign read_checked = p2_read_entry.valid;
 
-  // Refetch
+  // Refetch. A merge read into a line that another MSHR holds queues none, because that
+  // MSHR reads the line from memory itself when the merge finds a failed word.
+  logic p3_merge_start;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p3_merge_start <= 1'b0;
+    end else begin
+      p3_merge_start <= merge_start;
+    end
+  end
+
   assign read_clean = p3_data_read.read && p3_read_entry.valid && !p3_read_entry.dirty;
-  assign refetch_valid = refetch_event && read_clean;
+  assign refetch_valid = refetch_event && read_clean && !p3_merge_start;
   assign refetch_line = p3_read_line;
   assign refetch_way = p3_data_read.way;
 

@@ -169,6 +169,7 @@ package fl2_bank_pkg;
     logic buffered;
     logic merge_error;
     logic standalone;
+    logic refilled;
     logic refetch;
     core_mask_t snooped;
     core_mask_t kept;
@@ -210,7 +211,8 @@ package fl2_bank_pkg;
     MCMD_CLEAN_WB = 4'd9,
     MCMD_CANCEL = 4'd10,
     MCMD_MERGE_DONE = 4'd11,
-    MCMD_REPEAT = 4'd12
+    MCMD_REPEAT = 4'd12,
+    MCMD_MERGE_REFILL = 4'd13
   } mshr_cmd_e;
 
   typedef struct packed {
@@ -252,6 +254,7 @@ package fl2_bank_pkg;
     slot_idx_t slot;
     op_e op;
     logic standalone;
+    logic refilled;
   } merge_req_t;
 
   // Snoop engine results per MSHR

@@ -89,6 +89,8 @@ module fl2_mshr
   merge_req_t stage_merge;
   logic load_request;
   mshr_idx_t load_mshr;
+  logic refill_ready;
+  logic refill_failed;
   logic fill_write;
   logic [LB_ADDR_W-1:0] fill_write_addr;
 
@@ -119,6 +121,8 @@ module fl2_mshr
       .stage_merge(stage_merge),
       .load_request(load_request),
       .load_mshr(load_mshr),
+      .refill_ready(refill_ready),
+      .refill_failed(refill_failed),
       .free_count(free_count),
       .free_over(free_over),
       .free_idx(free_idx),
@@ -169,12 +173,15 @@ module fl2_mshr
       .cmd_op(cmd.alloc.op),
       .cmd_merge(cmd.alloc.merge),
       .cmd_merge_pass(cmd.merge_pass),
+      .cmd_strb(cmd_strb),
       .merge_granted(grant_pass && pass_req.pass == PASS_MERGE),
       .stage_write(stage_write),
       .stage_write_data(stage_write_data),
       .stage_write_error(stage_write_error),
       .load_request(load_request),
       .load_mshr(load_mshr),
+      .refill_ready(refill_ready),
+      .refill_failed(refill_failed),
       .lb_write(lb_write),
       .fill_write(fill_write),
       .fill_write_addr(fill_write_addr),

@@ -5,7 +5,9 @@
 // are NACKed and recorded as waiters. When the transaction retires, the next waiter
 // in round-robin order and every merged reader are woken and the line stays reserved
 // for them until they come back. An entry that the way walker has claimed is kept for
-// the walker instead, and its waiters wait on behind the walker's visit.
+// the walker instead, and its waiters wait on behind the walker's visit. A write merged
+// into an entry that found the clean line failed has the entry read the line from memory
+// once its snoops are answered, and waits in the staging register for that copy.
 module fl2_mshr_entries
   import fl2_pkg::*;
   import fl2_bank_pkg::*;
@@ -46,6 +48,8 @@ module fl2_mshr_entries
     input merge_req_t stage_merge,
     output logic load_request,
     output mshr_idx_t load_mshr,
+    output logic refill_ready,
+    output logic refill_failed,
 
     // Resources
     output logic [MSHR_COUNT_W-1:0] free_count,
@@ -115,6 +119,8 @@ module fl2_mshr_entries
   logic fill_error[NUM_MSHRS];
   logic prep[NUM_MSHRS];
   logic refetch[NUM_MSHRS];
+  logic refill[NUM_MSHRS];
+  logic refill_read[NUM_MSHRS];
   logic drain[NUM_MSHRS];
   logic merge[NUM_MSHRS];
   logic clean_wait[NUM_MSHRS];
@@ -348,6 +354,14 @@ module fl2_mshr_entries
     end
   end
 
+  // Good copy for the merge held in the staging register: snoop data already in the
+  // line buffer, or else the memory read made once every snoop answer was in, so the fill
+  // never meets CD data there
+  assign refill_ready = refill[stage_mshr] && snoop_done[stage_mshr]
+      && (snoop_result[stage_mshr].line_data
+          || (refill_read[stage_mshr] && fill_last[stage_mshr]));
+  assign refill_failed = !snoop_result[stage_mshr].line_data && fill_error[stage_mshr];
+
   // Entry updates
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -367,6 +381,8 @@ module fl2_mshr_entries
         fill_error[m] <= 1'b0;
         prep[m] <= 1'b0;
         refetch[m] <= 1'b0;
+        refill[m] <= 1'b0;
+        refill_read[m] <= 1'b0;
         drain[m] <= 1'b0;
         merge[m] <= 1'b0;
         clean_wait[m] <= 1'b0;
@@ -421,10 +437,14 @@ module fl2_mshr_entries
         end
       end
 
-      // Write-back events
+      // Write-back events, and the memory read of a refill
       for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
         if (ar_hold[m] && wb_freed[ar_hold_idx[m]]) begin
           ar_hold[m] <= 1'b0;
+        end
+        if (refill[m] && !refill_read[m] && snoop_done[m] && !snoop_result[m].line_data) begin
+          ar_needed[m]   <= 1'b1;
+          refill_read[m] <= 1'b1;
         end
         if (state[m] == M_ACTIVE && victim[m] && victim_wb[m] && snoop_done[m]) begin
           victim_sealed[m] <= 1'b1;
@@ -484,6 +504,8 @@ module fl2_mshr_entries
           fill_error[ci] <= 1'b0;
           prep[ci] <= cmd.alloc.prep;
           refetch[ci] <= cmd.alloc.refetch;
+          refill[ci] <= 1'b0;
+          refill_read[ci] <= 1'b0;
           drain[ci] <= cmd.alloc.drain;
           merge[ci] <= cmd.alloc.merge;
           clean_wait[ci] <= cmd.alloc.clean_wb;
@@ -570,6 +592,20 @@ module fl2_mshr_entries
         MCMD_CLEAN_WB: begin
           clean_wait[ci] <= 1'b1;
           pass_busy[ci]  <= 1'b0;
+        end
+        MCMD_MERGE_REFILL: begin
+          // The memory read waits for the B of a pending write-back of the line
+          refill[ci] <= 1'b1;
+          refill_read[ci] <= 1'b0;
+          fill_beats[ci] <= '0;
+          fill_last[ci] <= 1'b0;
+          fill_error[ci] <= 1'b0;
+          ar_hold[ci] <= wb_query_hit;
+          ar_hold_idx[ci] <= wb_query_idx;
+        end
+        MCMD_MERGE_DONE: begin
+          refill[ci] <= 1'b0;
+          refill_read[ci] <= 1'b0;
         end
         MCMD_CANCEL: begin
           if (!cmd.merge_pass) begin

@@ -193,6 +193,7 @@ module fl2_mshr_pass
       pass_req.slot = stage_merge.slot;
       pass_info.merge_error = stage_error;
       pass_info.standalone = stage_merge.standalone;
+      pass_info.refilled = stage_merge.refilled;
     end else if (blend_offer) begin
       pass_req.valid = 1'b1;
       pass_req.pass  = PASS_BLEND;

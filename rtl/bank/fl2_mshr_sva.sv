@@ -84,6 +84,11 @@ module fl2_mshr_sva
                    |-> state[cmd_idx] != M_FREE)
   else $error("command %0d to free MSHR %0d", cmd_kind, cmd_idx);
 
+  // A refill reads the line of a transaction that holds it in place, never a fill's line
+  assert property (cmd_kind == MCMD_MERGE_REFILL |-> state[cmd_idx] == M_ACTIVE && !miss[cmd_idx]
+                   && way_valid[cmd_idx] && !victim[cmd_idx])
+  else $error("refill for MSHR %0d, which does not hold its line in place", cmd_idx);
+
   assert property (cmd_kind == MCMD_RELEASE |-> state[cmd_idx] == M_RESERVED)
   else $error("release of MSHR %0d that holds no reservation", cmd_idx);
 
