@@ -889,6 +889,41 @@ module fl2_tb_bank;
     expect_true(!model.requests[id].error, "read after the repair answered SLVERR");
   endtask
 
+  // Error reports of the bank, counted per class and line
+  int unsigned error_reports[logic [LINE_ADDR_W+2:0]];
+
+  function automatic int unsigned reports_of(err_class_e kind, line_addr_t line);
+    logic [LINE_ADDR_W+2:0] key;
+    key = {kind, line};
+    return error_reports.exists(key) ? error_reports[key] : 0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && bank_cfg.err_valid) begin
+      error_reports[{bank_cfg.err_report.err_class, bank_cfg.err_report.line}] =
+          reports_of(bank_cfg.err_report.err_class, bank_cfg.err_report.line) + 1;
+    end
+  end
+
+  // A failed clean line logged once as such, and never as a dirty one
+  function automatic void expect_clean_report(line_addr_t line, string what);
+    expect_true(reports_of(ERR_DOUBLE_CLEAN, line) == 1, $sformatf(
+                "%s: %0d reports of a failed clean line, one expected", what,
+                reports_of(ERR_DOUBLE_CLEAN, line)));
+    expect_true(reports_of(ERR_DOUBLE_DIRTY, line) == 0, $sformatf(
+                "%s: the failure was reported as one of a dirty line", what));
+  endfunction
+
+  // Writes whose merge read found a failed word while another MSHR held the line, so that
+  // MSHR read the line for them
+  longint unsigned merge_refills;
+
+  always @(posedge clk) begin
+    if (!rst_n) merge_refills <= 0;
+    else if (u_bank.mshr_cmd.cmd == fl2_bank_pkg::MCMD_MERGE_REFILL)
+      merge_refills <= merge_refills + 1;
+  end
+
   // Two bits of one word of the line's data row, through the back door
   task automatic break_word(line_addr_t line, int unsigned way, int unsigned word);
     int unsigned row;
@@ -1278,6 +1313,7 @@ module fl2_tb_bank;
   task automatic test_refetch_busy_write();
     line_addr_t line;
     line_strb_t strb;
+    line_data_t expected;
     l1_line_t l1;
     int way;
     int id;
@@ -1285,6 +1321,7 @@ module fl2_tb_bank;
     int read;
     int snoop;
     int unsigned reads_before;
+    longint unsigned refills_before;
     line = line_at(12'h1E1, 21);
     run(0, OP_READ_UNIQUE, line, id);
     way = model.find_way(line);
@@ -1295,8 +1332,10 @@ module fl2_tb_bank;
     model.store(0, line, model.rng.line(), strb);
     break_word(line, way, 6);
     reads_before = count_of(model.ar_count, line);
+    refills_before = merge_refills;
 
     l1 = model.l1_line(0, line);
+    expected = merge_bytes(memory_read(line), l1.data, strb);
     write = model.issue(0, OP_WRITE_BACK, line, strb, l1.data, 1'b1);
     read = model.issue(1, OP_READ_SHARED, line);
     wait_snoop(0, line);
@@ -1314,11 +1353,326 @@ module fl2_tb_bank;
                 "whole-word WriteBack into a busy line answered SLVERR");
     expect_true(!model.requests[read].error,
                 "ReadShared waiting for the WriteBack answered SLVERR");
+    expect_true(merge_refills == refills_before + 1,
+                "the ReadShared did not read the line from memory for the write");
     expect_true(count_of(model.ar_count, line) == reads_before + 1, $sformatf(
                 "%0d memory reads of the line, one refetch expected",
                 count_of(model.ar_count, line) - reads_before));
+    expect_clean_report(line, "whole-word WriteBack into a busy line");
+    expect_true(model.requests[read].rsp_data == expected,
+                "ReadShared did not return the written words over the memory data");
     expect_true(model.find_way(line) == way, "the line moved");
-    expect_row_repaired(line, way, "whole-word WriteBack into a busy line");
+    expect_true(model.tag_entry(line).dirty, "WriteBack did not leave the line L2-dirty");
+    expect_true(model.read_data_row(model.line_set(line), way) == expected,
+                "the row does not hold the written words over the memory data");
+  endtask
+
+  // A WriteBack of a few bytes of one word, from the owner of a clean line whose merge read
+  // finds a failed word while nothing else holds the line. The write is repeated after a
+  // refetch and its bytes land over the memory data.
+  task automatic test_refetch_partial_free();
+    line_addr_t line;
+    line_strb_t strb;
+    line_data_t expected;
+    l1_line_t l1;
+    int way;
+    int id;
+    int write;
+    int unsigned written_word;
+    int unsigned failed_word;
+    int unsigned reads_before;
+    string what;
+    for (int unsigned round = 0; round < 2; round++) begin
+      line = line_at(12'h1E2 + round, 22 + round);
+      written_word = 2 + round;
+      failed_word = (round == 0) ? written_word : 7;
+      what = $sformatf("bytes 2 to 5 of word %0d written, word %0d failed, line %h",
+                       written_word, failed_word, line);
+      run(0, OP_READ_UNIQUE, line, id);
+      way = model.find_way(line);
+      expect_true(way >= 0 && !model.tag_entry(line).dirty, $sformatf(
+                  "%s: owned line not clean in the L2", what));
+      if (way < 0) continue;
+      model.refetch_lines[line] = 1'b1;
+      strb = line_strb_t'(8'h3C) << (8 * written_word);
+      model.store(0, line, model.rng.line(), strb);
+      break_word(line, way, failed_word);
+      reads_before = count_of(model.ar_count, line);
+
+      l1 = model.l1_line(0, line);
+      expected = merge_bytes(memory_read(line), l1.data, strb);
+      write = model.issue(0, OP_WRITE_BACK, line, strb, l1.data);
+      wait_done(write);
+      drain();
+      expect_true(!model.requests[write].error, $sformatf("%s: WriteBack answered SLVERR", what));
+      expect_true(model.requests[write].nacks >= 1, $sformatf(
+                  "%s: the WriteBack was not held back for the refetch", what));
+      expect_true(count_of(model.ar_count, line) == reads_before + 1, $sformatf(
+                  "%s: %0d memory reads of the line, one refetch expected", what,
+                  count_of(model.ar_count, line) - reads_before));
+      expect_clean_report(line, what);
+      expect_true(model.find_way(line) == way, $sformatf("%s: the line moved", what));
+      expect_true(model.tag_entry(line).dirty, $sformatf("%s: the line is not L2-dirty", what));
+      expect_true(model.read_data_row(model.line_set(line), way) == expected, $sformatf(
+                  "%s: the row does not hold the written bytes over the memory data", what));
+      run(1, OP_READ_NOSNOOP, line, id);
+      expect_true(!model.requests[id].error && model.requests[id].rsp_data == expected,
+                  $sformatf("%s: a later read did not return the written bytes", what));
+    end
+  endtask
+
+  // The same partial WriteBack while another core's request holds the line and its snoop of
+  // the writer waits for the write: a ReadShared, a ReadUnique that invalidates the writer
+  // and a CleanShared. The holder reads the line from memory, and the write's bytes go over
+  // that copy before the holder goes on.
+  task automatic test_refetch_partial_busy();
+    line_addr_t line;
+    line_strb_t strb;
+    line_data_t expected;
+    l1_line_t l1;
+    op_e holder_op;
+    int way;
+    int id;
+    int write;
+    int holder;
+    int snoop;
+    int unsigned written_word;
+    int unsigned failed_word;
+    int unsigned reads_before;
+    longint unsigned refills_before;
+    string what;
+    for (int unsigned round = 0; round < 4; round++) begin
+      unique case (round)
+        1: holder_op = OP_READ_UNIQUE;
+        2: holder_op = OP_CLEAN_SHARED;
+        default: holder_op = OP_READ_SHARED;
+      endcase
+      line = line_at(12'h1E4 + round, 24 + round);
+      written_word = 1 + round;
+      failed_word = (round == 3) ? 6 : written_word;
+      what = $sformatf("%s holds line %h, bytes 3 and 4 of word %0d written, word %0d failed",
+                       holder_op.name(), line, written_word, failed_word);
+      run(0, OP_READ_UNIQUE, line, id);
+      way = model.find_way(line);
+      expect_true(way >= 0 && !model.tag_entry(line).dirty, $sformatf(
+                  "%s: owned line not clean in the L2", what));
+      if (way < 0) continue;
+      model.refetch_lines[line] = 1'b1;
+      strb = line_strb_t'(8'h18) << (8 * written_word);
+      model.store(0, line, model.rng.line(), strb);
+      break_word(line, way, failed_word);
+      reads_before = count_of(model.ar_count, line);
+      refills_before = merge_refills;
+
+      l1 = model.l1_line(0, line);
+      expected = merge_bytes(memory_read(line), l1.data, strb);
+      write = model.issue(0, OP_WRITE_BACK, line, strb, l1.data, 1'b1);
+      holder = model.issue(1, holder_op, line);
+      wait_snoop(0, line);
+      cycles(40);
+      snoop = last_snoop(0, line);
+      expect_true(model.snoop_log[snoop].write_pending &&
+                  !model.snoop_log[snoop].resp[CR_DATA_TRANSFER], $sformatf(
+                  "%s: the snoop of the owner did not cross its WriteBack", what));
+      expect_true(model.requests[holder].phase != REQ_DONE, $sformatf(
+                  "%s: the holder did not wait for the write", what));
+      model.release_request(write);
+      wait_done(write);
+      wait_done(holder);
+      drain();
+      expect_true(!model.requests[write].error, $sformatf("%s: WriteBack answered SLVERR", what));
+      expect_true(!model.requests[holder].error, $sformatf("%s: holder answered SLVERR", what));
+      expect_true(merge_refills == refills_before + 1, $sformatf(
+                  "%s: the holder did not read the line from memory for the write", what));
+      expect_true(count_of(model.ar_count, line) == reads_before + 1, $sformatf(
+                  "%s: %0d memory reads of the line, one expected", what,
+                  count_of(model.ar_count, line) - reads_before));
+      expect_clean_report(line, what);
+      if (holder_op == OP_CLEAN_SHARED) begin
+        expect_true(memory_read(line) == expected, $sformatf(
+                    "%s: memory does not hold the written bytes after the clean", what));
+      end else begin
+        expect_true(model.requests[holder].rsp_data == expected, $sformatf(
+                    "%s: the holder did not get the written bytes over the memory data", what));
+      end
+      expect_true(model.find_way(line) == way, $sformatf("%s: the line moved", what));
+      expect_true(model.read_data_row(model.line_set(line), way) == expected, $sformatf(
+                  "%s: the row does not hold the written bytes over the memory data", what));
+    end
+  endtask
+
+  // The memory read that a holder makes for a merged write fails. The write is answered
+  // SLVERR and writes nothing, and the holder is served after a later refetch.
+  task automatic test_refetch_busy_mem_error();
+    line_addr_t line;
+    line_strb_t strb;
+    l1_line_t l1;
+    int way;
+    int id;
+    int write;
+    int holder;
+    int unsigned reads_before;
+    longint unsigned refills_before;
+    line = line_at(12'h1E8, 28);
+    run(0, OP_READ_UNIQUE, line, id);
+    way = model.find_way(line);
+    expect_true(way >= 0 && !model.tag_entry(line).dirty, "owned line not clean in the L2");
+    if (way < 0) return;
+    model.refetch_lines[line] = 1'b1;
+    strb = line_strb_t'(8'h18) << (8 * 5);
+    model.store(0, line, model.rng.line(), strb);
+    break_word(line, way, 5);
+    u_mem.forced_errors[line] = 1;
+    reads_before = count_of(model.ar_count, line);
+    refills_before = merge_refills;
+
+    l1 = model.l1_line(0, line);
+    write = model.issue(0, OP_WRITE_BACK, line, strb, l1.data, 1'b1);
+    model.may_fail[write] = 1'b1;
+    holder = model.issue(1, OP_READ_SHARED, line);
+    wait_snoop(0, line);
+    cycles(40);
+    expect_true(model.requests[holder].phase != REQ_DONE, "the holder did not wait for the write");
+    model.release_request(write);
+    wait_done(write);
+    wait_done(holder);
+    drain();
+    expect_true(merge_refills == refills_before + 1,
+                "the holder did not read the line from memory for the write");
+    expect_true(model.requests[write].error, "WriteBack over a failed memory read answered OKAY");
+    expect_true(reports_of(ERR_MEM_READ, line) == 1, $sformatf(
+                "%0d memory read errors reported, one expected", reports_of(ERR_MEM_READ, line)));
+    expect_true(!model.requests[holder].error, "the holder answered SLVERR");
+    expect_true(count_of(model.ar_count, line) == reads_before + 2, $sformatf(
+                "%0d memory reads of the line, the failed one and a refetch expected",
+                count_of(model.ar_count, line) - reads_before));
+    // The merge read and the holder's own read after the failed memory read
+    expect_true(reports_of(ERR_DOUBLE_CLEAN, line) == 2, $sformatf(
+                "%0d reports of the failed clean line, two expected",
+                reports_of(ERR_DOUBLE_CLEAN, line)));
+    expect_true(reports_of(ERR_DOUBLE_DIRTY, line) == 0,
+                "the failure was reported as one of a dirty line");
+    expect_true(model.find_way(line) == way, "the line moved");
+    expect_row_repaired(line, way, "holder served after the failed memory read");
+  endtask
+
+  // A ReadShared takes snoop data from the owner, which keeps the line SharedDirty and then
+  // writes back a few bytes while the ReadShared still holds the line. The write's merge
+  // read finds the failed word of the clean L2 copy, and the snoop data already in the
+  // holder's line buffer takes the place of a memory read.
+  task automatic test_refetch_partial_snoop_data();
+    line_addr_t line;
+    line_strb_t strb;
+    l1_line_t l1;
+    int way;
+    int id;
+    int write;
+    int holder;
+    int snoop;
+    int unsigned reads_before;
+    int unsigned hits;
+    longint unsigned refills_before;
+    string what;
+    model.keep_shared_dirty = 1'b1;
+    hits = 0;
+    for (int unsigned round = 0; round < 8; round++) begin
+      line = line_at(12'h1F0 + round, 40 + round);
+      what = $sformatf("round %0d, line %h", round, line);
+      run(0, OP_READ_UNIQUE, line, id);
+      way = model.find_way(line);
+      expect_true(way >= 0 && !model.tag_entry(line).dirty, $sformatf(
+                  "%s: owned line not clean in the L2", what));
+      if (way < 0) continue;
+      model.refetch_lines[line] = 1'b1;
+      strb = line_strb_t'(8'h0F) << (8 * 3);
+      model.store(0, line, model.rng.line(), strb);
+      break_word(line, way, 3);
+      reads_before = count_of(model.ar_count, line);
+      refills_before = merge_refills;
+
+      holder = model.issue(1, OP_READ_SHARED, line);
+      wait_snoop(0, line);
+      snoop = last_snoop(0, line);
+      while (model.snoop_log[snoop].resp == '0 && model.requests[holder].phase != REQ_DONE) begin
+        @(posedge clk);
+      end
+      cycles(round % 4);
+      l1 = model.l1_line(0, line);
+      write = model.issue(0, OP_WRITE_BACK, line, strb, l1.data);
+      wait_done(write);
+      wait_done(holder);
+      drain();
+      expect_true(!model.requests[write].error, $sformatf("%s: WriteBack answered SLVERR", what));
+      expect_true(!model.requests[holder].error, $sformatf("%s: ReadShared answered SLVERR",
+                                                            what));
+      expect_true(count_of(model.ar_count, line) == reads_before, $sformatf(
+                  "%s: the line was read from memory although the owner passed its data", what));
+      expect_true(reports_of(ERR_DOUBLE_DIRTY, line) == 0, $sformatf(
+                  "%s: the failure was reported as one of a dirty line", what));
+      expect_row_repaired(line, model.find_way(line), what);
+      if (merge_refills > refills_before) begin
+        hits++;
+        expect_clean_report(line, what);
+        $display("%s: the write merged over the snoop data", what);
+      end else begin
+        // The snoop data replaced the failed row before anything read it
+        expect_true(reports_of(ERR_DOUBLE_CLEAN, line) == 0, $sformatf(
+                    "%s: a failure was reported although the snoop data replaced the row", what));
+        $display("%s: the write merged after the ReadShared", what);
+      end
+    end
+    expect_true(hits > 0, "no write merged over the snoop data of a holder");
+    model.keep_shared_dirty = 1'b0;
+  endtask
+
+  // The owner writes back a few words of a clean line whose row has a failed word, while a
+  // miss of another core evicts the line. The write merges into the victim's write-back
+  // entry, whose copy is marked failed, so memory must end with the written words over its
+  // own copy of the others.
+  task automatic test_refetch_victim_write();
+    way_mask_t [NUM_CORES-1:0] masks;
+    line_addr_t line;
+    line_addr_t miss;
+    line_strb_t strb;
+    line_data_t expected;
+    l1_line_t l1;
+    int way;
+    int id;
+    int write;
+    int read;
+    line = line_at(12'h1F8, 50);
+    miss = line_at(12'h1F9, 50);
+    run(0, OP_READ_UNIQUE, line, id);
+    way = model.find_way(line);
+    expect_true(way >= 0 && !model.tag_entry(line).dirty, "owned line not clean in the L2");
+    if (way < 0) return;
+    masks = all_ways();
+    masks[1] = one_way(way);
+    commit(masks);
+    model.refetch_lines[line] = 1'b1;
+    strb = line_strb_t'(16'hFFFF) << (8 * 2);
+    model.store(0, line, model.rng.line(), strb);
+    break_word(line, way, 6);
+
+    l1 = model.l1_line(0, line);
+    expected = merge_bytes(memory_read(line), l1.data, strb);
+    write = model.issue(0, OP_WRITE_BACK, line, strb, l1.data, 1'b1);
+    read = model.issue(1, OP_READ_SHARED, miss);
+    wait_snoop(0, line);
+    cycles(40);
+    expect_true(model.requests[read].phase != REQ_DONE, "the eviction did not wait for the write");
+    model.release_request(write);
+    wait_done(write);
+    wait_done(read);
+    drain();
+    expect_true(!model.requests[write].error, "WriteBack into the victim answered SLVERR");
+    expect_true(model.find_way(line) < 0, "the line was not evicted");
+    expect_true(memory_read(line) == expected,
+                "memory does not hold the written words over its own copy");
+    run(1, OP_READ_NOSNOOP, line, id);
+    expect_true(!model.requests[id].error && model.requests[id].rsp_data == expected,
+                "a read after the eviction did not return the written words");
+    commit(all_ways());
   endtask
 
   // Store and WriteClean by core 0
@@ -1915,6 +2269,11 @@ module fl2_tb_bank;
       "refetch_reserved": test_refetch_reserved();
       "refetch_race": test_refetch_race();
       "refetch_busy_write": test_refetch_busy_write();
+      "refetch_partial_free": test_refetch_partial_free();
+      "refetch_partial_busy": test_refetch_partial_busy();
+      "refetch_busy_mem_error": test_refetch_busy_mem_error();
+      "refetch_partial_snoop_data": test_refetch_partial_snoop_data();
+      "refetch_victim_write": test_refetch_victim_write();
       "merge_before_snoop_data": test_merge_before_snoop_data();
       "throughput": test_throughput();
       "random": test_random();

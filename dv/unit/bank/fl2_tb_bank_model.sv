@@ -58,6 +58,7 @@ package fl2_tb_bank_model_pkg;
     int unsigned lost_copy_write_pct = 50;
     int unsigned retain_pct = 70;
     int unsigned clean_keep_unique_pct = 50;
+    bit keep_shared_dirty;
     int unsigned inclusion_every = 64;
     longint watchdog_cycles = 20000;
     int unsigned handshake_limit = 200;
@@ -1080,7 +1081,7 @@ package fl2_tb_bank_model_pkg;
             end else begin
               resp[CR_DATA_TRANSFER] = 1'b1;
               push_cd(core, entry.data, snoop.tag);
-              choice = rng.below(3);
+              choice = keep_shared_dirty ? 0 : rng.below(3);
               if (snoop.snoop == ACSNOOP_READ_SHARED && choice == 0) begin
                 // Keep the line dirty and stay owner
                 resp[CR_IS_SHARED] = 1'b1;
