@@ -286,8 +286,11 @@ The first reads the line and merges the new bytes into the staging register
 at P3, and the second writes the line back with fresh check bits. A write of
 whole words into a clean line that leaves some words out takes the same two
 passes. We need its read to find a failed word among those left out while the
-line is still clean and can be refetched. Into an L2-dirty line such a write
-goes straight to the array with a word mask.
+line is still clean and can be refetched. This holds for a WriteBack or
+WriteClean that merges into another MSHR holding the line as well, whose merge
+read uses the MSHR's entry and starts with ``MCMD_MERGE_START``. Into an
+L2-dirty line, or into a line under refetch, such a write goes straight to the
+array with a word mask.
 
 Tag errors
 ~~~~~~~~~~
@@ -447,7 +450,9 @@ copy, unless the MSHR's own snoop has already invalidated it. The one
 exception is a refetch of a failed clean line (see `Refetch of a clean line`_),
 which waits for nobody. A WriteBack or WriteClean with strobes inside a word
 would have to merge with the failed word there, so it is NACKed and woken
-again without waiting in line.
+again without waiting in line. A merge into any other MSHR whose read finds a
+failed word in a clean line is served by that MSHR instead, as described in
+the same section.
 
 Fill beats and CD data land in the line buffer, one 128-bit beat per cycle.
 A 512-bit staging register per bank gathers the line, and one completion pass
@@ -653,6 +658,40 @@ refetch, which allocates an MSHR for X with way 7 and sends an AR for X.
 Core 2 comes back, finds X busy and waits as a line waiter. The fill lands,
 the completion writes way 7, and core 2 is woken, hits with itself as owner
 and is answered from the repaired row.
+
+A WriteBack or WriteClean whose merge read finds a failed word in a clean line
+while another MSHR holds the line cannot simply be NACKed and repeated. The
+holder may be a ReadShared whose snoop of the writer waits for this very
+write, so the write would come back to the same failed word forever. Nor can
+the scrubber's refetch help, because it needs the line free. So the holder
+reads the line for the write. The merge pass turns into ``MCMD_MERGE_REFILL``,
+which leaves the write's merged line in the staging register
+(``ST_REFILL_WAIT``) and marks the holder's MSHR. Once all of that MSHR's
+snoop answers are in, it issues an AR for the line under its own ID, held as
+usual behind a pending write-back of the line, and the fill lands in its line
+buffer. Waiting for the answers keeps the fill from meeting CD data in the
+same buffer, and if one of them brought the line, that copy is used and no AR
+goes out. The staging register then loads the line buffer under the write's
+strobes (``ST_REFILL_LOADING``), so only the bytes the write does not cover
+come from the good copy, and the merge pass is offered again and writes the
+whole line with fresh check bits. The holder is not ready for its own pass
+while the staging register holds its merge, so it goes on only once the write
+is in the array. The merge read queues no scrubber refetch, because the holder
+does the read. A failed fill sends the merge pass back with its error, and the
+write gets SLVERR.
+
+This ties up the staging register for a memory read, but only on this error
+path, and nothing the holder waits for needs the staging register. CR and CD
+go to the snoop engine and the line buffer, and the B of a pending write-back
+comes from memory.
+
+For example, core 1's ReadShared X snoops core 0, which owns X and answers
+without data because its WriteBack of word 2 is in flight. The WriteBack
+merges into the ReadShared's MSHR 3, and its merge read finds word 6 failed.
+MSHR 3 issues an AR for X with ID 3, the staging register takes words 0, 1
+and 3 to 7 from the fill under the written word, and the merge pass writes X
+L2-dirty and answers core 0. MSHR 3 then completes, reads the repaired row
+and answers core 1.
 
 Protocol models
 ---------------

@@ -22,6 +22,10 @@ clean lines was designed, worked on paper against the RTL, and G2 narrows the
 plan's rule that a WriteBack is never NACKed by a busy line. Row G5 was found
 by the top-level refetch race test on the landed refetch and reproduced by a
 bank unit test before it was fixed.
+Rows G6 and G7 are writes into a busy clean line, one found by a top-level
+test and one by reading the RTL, and were worked on paper through the cases
+around them before the RTL was changed. Row G8 came up in that work and is
+not fixed.
 
 Rows V1 to V6 come from a read of the verification of the landed block. They
 are weaknesses of the testbench, not faults of the design, and each names the
@@ -542,3 +546,47 @@ already handled, not built yet or still open.
        until an MSHR retires or releases a line. Only a tag error offers it
        again at once.
      - Fixed, bank unit ``refetch_race``, ``test_refetch_race``
+   * - G6
+     - Core 0 owns X, clean in the L2 with word 6 failed, and writes back
+       words 1 and 2 while core 1's ReadShared holds X and its snoop of
+       core 0 waits for that write. The write was merged into the busy line
+       without a read, so X turned L2-dirty around the failed word, the
+       ReadShared got SLVERR and later reads kept failing, although memory
+       still held word 6.
+     - Repairable line lost
+     - A WriteBack or WriteClean that leaves any byte low reads a busy clean
+       line first, as it does a free one. A failure that read finds has the
+       holding MSHR read the line from memory once its snoop answers are in,
+       and the write's bytes go over that copy in the staging register before
+       the holder goes on. The write never waits in line.
+     - Fixed, bank unit ``refetch_busy_write``, ``test_refetch_busy_write``
+   * - G7
+     - As G6, but the write covers bytes 3 and 4 of one word. Its merge read
+       found the failure and answered the write SLVERR, which dropped the
+       owner's dirty data on an error that memory could repair. Repeating
+       the write instead, as for an open refetch (G2), would never end,
+       because the holder waits for that write and the scrubber's refetch
+       waits for the holder.
+     - Data loss
+     - As G6. A failed memory read of the holder answers the write SLVERR and
+       writes nothing, and the holder goes on with the failed copy, so the
+       next read of the line refetches it.
+     - Fixed, bank unit ``refetch_partial_busy``, ``refetch_busy_mem_error``,
+       ``refetch_partial_snoop_data``, and ``refetch_partial_free`` for the
+       free line
+   * - G8
+     - Core 0 owns X, clean in the L2 with word 6 failed, and writes back
+       words 2 and 3 while a miss of core 1 evicts X. The eviction copies the
+       failed row into its write-back entry and marks the entry failed, the
+       WriteBack merges over that copy, and the entry, now dirty and still
+       failed, is dropped and X put on the lost-line list. The written words
+       are lost and later reads of X get SLVERR, although memory held the
+       other words. By the RTL a full-line WriteBack is dropped the same way,
+       because only snoop data clears the mark.
+     - Data loss, reported
+     - None yet. A full-line write could clear the mark. A partial one needs
+       the words it does not cover from memory, which the eviction's MSHR
+       cannot read beside the fill of the new line, or a write to memory of
+       the written bytes alone, while the AXI master writes whole lines only.
+     - Not fixed, bank unit ``refetch_victim_write`` fails and is listed in
+       its known issues

@@ -1291,7 +1291,9 @@ writes it into the way that holds the line, with fresh check bits. The tag
 entry, its holders and owner, and the pseudo-LRU bits are left as they were.
 The refetch is started by whichever read finds the failure: a demand read
 (ReadNoSnoop, ReadShared or ReadUnique), the merge read of a partial write, or
-a scrub read. It takes one of the ``INTERNAL_MSHRS`` MSHRs of its bank.
+a scrub read. It takes one of the ``INTERNAL_MSHRS`` MSHRs of its bank. The
+one exception is the merge read of a write into a line that another
+transaction holds, where that transaction reads the line itself (see below).
 
 For example, core 1 sends ReadShared X, X is clean and held SharedClean by
 core 0, and word 2 of X decodes with a double-bit error. The bank reads X
@@ -1345,6 +1347,28 @@ The following rules decide the cases around a refetch.
   would be stale afterwards. For example, a WriteNoSnoop of words 0 to 3 and
   5 to 7 into a clean line whose word 4 failed is held back, the line is
   refetched, and the write is merged and answered OKAY.
+* A WriteBack or WriteClean that merges into another transaction holding a
+  clean line (any transaction but a refetch) makes the same read when its
+  strobes leave any byte low. If the read finds a failed word, the holding
+  transaction reads the line from memory for the write, with the ID of its own
+  MSHR. It issues that AR once all of its own snoop answers are in and after
+  the B of any write-back of the line still pending. The bytes of the write go
+  over the memory data, the whole line is written with fresh check bits and
+  becomes L2-dirty, and the write's B follows the last R beat of that read.
+  The holding transaction then carries on from this line. The write waits
+  inside the block, never in line, because the holding transaction may be
+  waiting for exactly this write. If one of those snoop answers brings the
+  data of the line, that data takes the place of the memory read and no AR is
+  issued. For example, core 1 sends ReadShared X, X is clean in the L2 with
+  word 6 failed, and core 0, the owner, has a WriteBack of bytes 3 and 4 of
+  word 2 in flight, so it answers the snoop with IsShared high and no data.
+  The WriteBack's read finds word 6, the ReadShared issues one AR for X after
+  the WriteBack's AW, and X is written as the memory data with core 0's two
+  bytes over it. Core 0 gets BRESP OKAY, core 1 gets that line with OKAY, and
+  the failure is logged once, with class 1. If the memory read fails, the write is
+  answered SLVERR and writes nothing, the read error is logged with class 4
+  and interrupt bit 1, and the holding transaction carries on with the failed
+  copy, whose next read starts a refetch as above.
 * A line that is L2-dirty when the refetch would start is not refetched,
   because memory is stale. Its failed word then gives the L2-dirty outcome.
 * The memory read of a refetch waits for the B of any write-back of the line
