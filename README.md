@@ -240,7 +240,6 @@ but do not fail it. The other known issues are:
 
 | issue | reason |
 |---|---|
-| write into a busy clean line | a WriteBack or WriteClean whose strobes cover whole 64-bit words but not the whole line, arriving while another transaction holds the clean line, is still written without the merge read, so a failed word it skips is not refetched and the line turns L2-dirty around it (bank unit test `refetch_busy_write`, where the waiting ReadShared gets SLVERR). A write with strobes inside a word takes the merge read on that path, but a failure it finds answers the write SLVERR and drops the owner's data (found by reading the RTL, no test). Neither can simply wait for a refetch, because the transaction holding the line may be waiting for that write and the refetch cannot start while the line is held, so the fix needs that transaction to refetch the line itself |
 | walker write-backs among request write-backs | `test_retire_write_priority` bounds the walker write-backs between the first and last request write-back by one per four request write-backs, which holds only if request write-backs wait all the time. The priority rule (AXI4 master section of the specification) orders only write-backs that wait at an arbiter. In the failing run (small build, seed 66) every one of the 256 walker AWs was granted with no request write-back waiting at its bank or at the master, so the RTL keeps the rule and the count of the test does not follow from it. The bound checkers of `fl2_victim` and `fl2_axi_master` check the rule at every grant and pass in that run and in the large build's run (66 walker AWs among 192). Neither in that run nor in four other retirement and maintenance tests probed on the small build did a walker AW wait for request AWs, so the four-pass turn is exercised only by the unit tests `dv/unit/axi` (master) and `dv/unit/victim` (bank). The test now slows the memory's AW channel and counts, per bank, walker AWs chosen while a request write-back of the bank waited with fewer than four request AWs of the bank since its previous walker AW. It finds 7 such AWs on the large build and 4 on the small build (seed 66), while the bound checkers of the rule stay silent. Whether the test's view from the ports (a CleanShared accepted long before and not yet on AW counts as waiting) or the banks' holding of an already chosen walker write-back explains them has not been analysed |
 | corrected copies | each bank keeps one corrected copy for its correction pass, so a line with a single-bit error found while the copy is taken is corrected on a later read |
 | timing | `make synth` on main `f4405b4` reports -0.011 ns worst setup slack at 80 MHz on the slow corner, 17 failing endpoints. They are the tag RAM address pins of one bank, reached from the P1 operation register through the set check of the MSHR pass offer and the arbiter, and the last gate drives all 17 tag macros alone (2.65 ns). The PLRU paths pass there with 0.694 ns. The RTL merged after that run (the CR order hold, the refetch hold and the split of the bank modules) has not been synthesized. `syn/README.rst` lists the figures, the paths and the changes. |
