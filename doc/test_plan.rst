@@ -462,8 +462,14 @@ tests run on the large and small builds but not on ``large_nobackdoor``.
      - ``fl2_bank_cov.cover_data_double_dirty``
    * - Partial write onto a failed word
      - ``test_partial_write_ecc``, ``test_refetch_busy_write``,
-       ``test_refetch_partial_write``
+       ``test_refetch_partial_write``, ``bank:refetch_busy_write``,
+       ``bank:refetch_partial_free``, ``bank:refetch_partial_busy``,
+       ``bank:refetch_busy_mem_error``, ``bank:refetch_partial_snoop_data``
      - ``fl2_bank_decide_cov.cover_merge_double_error``
+   * - Write-back merged into the eviction of a failed clean line
+     - ``bank:refetch_victim_write`` (fails, listed in the bank unit known
+       issues)
+     - none
    * - Dirty line lost on eviction, walk or clean
      - ``test_evict_double_dirty``, ``test_retire_double_dirty``,
        ``test_maint_double_dirty``
