@@ -16,7 +16,7 @@ export TMPDIR := /tmp
 
 $(shell mkdir -p $(BUILD_DIR)/unit-logs)
 
-.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top soak model synth perf-latency perf-bandwidth perf-stream perf-commit perf-retire mutants coverage formal formal-walk formal-walk-state formal-unbounded help
+.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top soak model synth perf-latency perf-bandwidth perf-stream perf-commit perf-retire mutants coverage formal formal-ci formal-walk formal-walk-state formal-unbounded help
 
 all: lint elab test
 
@@ -34,6 +34,7 @@ help:
 	@echo "make soak   every random and use case 1 test on 20 seeds, both builds (not part of CI)"
 	@echo "make model  Murphi protocol models (not part of CI)"
 	@echo "make formal SymbiYosys proofs of the coherence invariants on the formal build (not part of CI)"
+	@echo "make formal-ci       the bounded proof task of CI, about ten minutes"
 	@echo "make formal-walk     the proof harness driven at random in Verilator (part of make formal)"
 	@echo "make formal-walk-state the walk that leaves the start state of the bmc_walk task"
 	@echo "make formal-unbounded PDR attempts at single writer and inclusion (do not close yet)"
@@ -135,6 +136,16 @@ endef
 
 formal: formal-walk formal-walk-state
 	$(call run_sby_tasks,$(FORMAL_TASKS))
+
+# The CI task alone. It fails unless sby returns 0, which it does only for PASS.
+formal-ci:
+	@mkdir -p $(FORMAL_DIR)
+	@start=$$(date +%s); \
+	cd dv/formal && TMPDIR=/tmp sby -f -d $(FORMAL_DIR)/ci coherence.sby ci > $(FORMAL_DIR)/ci.log 2>&1 \
+	  && rc=0 || rc=$$?; \
+	status=$$(cat $(FORMAL_DIR)/ci/status 2>/dev/null || echo "NO STATUS"); \
+	echo "formal ci: $$status, sby return code $$rc, $$(( $$(date +%s) - start )) s, log $(FORMAL_DIR)/ci.log"; \
+	exit $$rc
 
 # Unbounded attempts, kept out of make formal because they do not close yet
 formal-unbounded:
