@@ -32,11 +32,11 @@ and ``FL2_CFG_FORMAL``.
    * - Capacity
      - 256 KiB
      - 128 KiB
-     - 1 KiB
+     - 512 B
    * - Ways (``NUM_WAYS``)
      - 16
      - 8
-     - 4
+     - 2
    * - Banks (``NUM_BANKS``)
      - 4
      - 2
@@ -56,7 +56,7 @@ and ``FL2_CFG_FORMAL``.
    * - Read slots per port (``READ_SLOTS``)
      - 8
      - 8
-     - 4
+     - 2
    * - Write buffer entries per port (``WRITE_BUFS``)
      - 4
      - 4
@@ -1126,7 +1126,7 @@ fields are, from the most significant bit:
      - [36:30]
      - ``TAG_CHECK_W``
 
-This gives code words of 34, 30 and 37 bits and rows of 544, 240 and 148
+This gives code words of 34, 30 and 37 bits and rows of 544, 240 and 74
 bits. The line address of a valid entry is ``{tag, set, bank}`` followed by
 six zero bits (the formal build has no bank field). In the large build each bank's tag array is 17
 RM_IHPSG13_2P_64x32 macros side by side, and bit ``b`` of a row is bit
@@ -1427,7 +1427,7 @@ register reads zero until it is built.
    * - 0x004
      - BUILD
      - RO
-     - 0x4010_4410 large, 0x8008_2208 small, 0x0404_1204 formal
+     - 0x4010_4410 large, 0x8008_2208 small, 0x0404_1202 formal
      - Built
      - Build parameters
    * - 0x008

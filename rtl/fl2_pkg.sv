@@ -14,11 +14,11 @@ package fl2_pkg;
   localparam int unsigned INTERNAL_MSHRS = 2;
 `elsif FL2_CFG_FORMAL
   localparam int unsigned NUM_CORES = 2;
-  localparam int unsigned NUM_WAYS = 4;
+  localparam int unsigned NUM_WAYS = 2;
   localparam int unsigned NUM_BANKS = 1;
   localparam int unsigned SETS_PER_BANK = 4;
   localparam int unsigned NUM_MSHRS = 4;
-  localparam int unsigned READ_SLOTS = 4;
+  localparam int unsigned READ_SLOTS = 2;
   localparam int unsigned WRITE_BUFS = 2;
   localparam int unsigned WB_ENTRIES = 2;
   localparam int unsigned INTERNAL_MSHRS = 1;

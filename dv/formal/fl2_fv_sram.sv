@@ -19,8 +19,8 @@ module RM_IHPSG13_1P_64x64_c2_bm_bist (
     input logic [63:0] A_BIST_BM
 );
 
-  // The formal build uses rows 0 to 15 only, so the upper rows are left out
-  localparam int unsigned ROWS = 16;
+  // The formal build uses one row per set and way, so the upper rows are left out
+  localparam int unsigned ROWS = fl2_pkg::SETS_PER_BANK * fl2_pkg::NUM_WAYS;
 
   logic [63:0] mem[ROWS];
   logic [$clog2(ROWS)-1:0] row;

@@ -35,7 +35,7 @@ module fl2_regs_tb;
 `ifdef FL2_CFG_SMALL
   localparam logic [31:0] BUILD_VALUE = 32'h8008_2208;
 `elsif FL2_CFG_FORMAL
-  localparam logic [31:0] BUILD_VALUE = 32'h0404_1204;
+  localparam logic [31:0] BUILD_VALUE = 32'h0404_1202;
 `else
   localparam logic [31:0] BUILD_VALUE = 32'h4010_4410;
 `endif
@@ -779,7 +779,7 @@ module fl2_regs_tb;
       // Commands in the first cycles after reset wait for initialisation
       commit();
       if (round == 1) maint(32'h3);
-      else retire(4'(round + 1));
+      else retire(4'((round + 1) % NUM_WAYS));
       check_read(STATUS, (round == 1) ? 32'hA : 32'h6, "STATUS before initialisation");
       expect_equal("no pulse before initialisation", pulses, 0);
       expect_equal("no walk before initialisation", walk_pulses, 0);
