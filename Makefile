@@ -34,10 +34,10 @@ help:
 	@echo "make soak   every random and use case 1 test on 20 seeds, both builds (not part of CI)"
 	@echo "make model  Murphi protocol models (not part of CI)"
 	@echo "make formal SymbiYosys proofs of the coherence invariants on the formal build (not part of CI)"
-	@echo "make formal-ci       the bounded proof task of CI, about ten minutes"
+	@echo "make formal-ci       the bounded proof task of CI"
 	@echo "make formal-walk     the proof harness driven at random in Verilator (part of make formal)"
-	@echo "make formal-walk-state the walk that leaves the start state of the bmc_walk task"
-	@echo "make formal-unbounded PDR attempts at single writer and inclusion (do not close yet)"
+	@echo "make formal-walk-state the walk that leaves the start state of the walk-state tasks"
+	@echo "make formal-unbounded the k-induction tasks alone (part of make formal, do not close yet)"
 	@echo "make synth  full-size synthesis of the large build and slow-corner timing (not part of CI)"
 
 lint: lint-verilator lint-slang
@@ -108,12 +108,13 @@ soak:
 model:
 	$(MAKE) --no-print-directory -C model
 
-# Tasks run one after another, so that only one solver runs on the shared machine. Every
-# task runs even when one fails. A task passes only with return code 0 in its status
-# file, which sby gives when the result matches the task's expect option (PASS for the
-# proofs, FAIL for the reach witnesses). A missing status, UNKNOWN, TIMEOUT and ERROR fail.
-FORMAL_TASKS ?= bmc reach_read reach_handover bmc_walk reach_walk
-FORMAL_UNBOUNDED_TASKS ?= pdr_single_writer pdr_inclusion
+# Tasks run one after another, so that at most one task's solvers run on the shared
+# machine. Every task runs even when one fails. A task passes only with return code 0 in
+# its status file, which sby gives when the result matches the task's expect option (PASS
+# for the proofs, FAIL for the reach witnesses). A missing status, UNKNOWN, TIMEOUT and
+# ERROR fail.
+FORMAL_UNBOUNDED_TASKS ?= prove prove_data progress
+FORMAL_TASKS ?= ci bmc reach_read reach_handover bmc_walk reach_refill $(FORMAL_UNBOUNDED_TASKS)
 FORMAL_DIR := $(abspath $(BUILD_DIR))/formal
 
 FORMAL_WALK_SEEDS ?= 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16 17 18 19 20
@@ -147,7 +148,7 @@ formal-ci:
 	echo "formal ci: $$status, sby return code $$rc, $$(( $$(date +%s) - start )) s, log $(FORMAL_DIR)/ci.log"; \
 	exit $$rc
 
-# Unbounded attempts, kept out of make formal because they do not close yet
+# The k-induction tasks alone
 formal-unbounded:
 	$(call run_sby_tasks,$(FORMAL_UNBOUNDED_TASKS))
 
@@ -169,8 +170,9 @@ formal-walk:
 	done; \
 	exit $$failed
 
-# The start state of bmc_walk: a walk of the formal build with its fixed tag, stopped at the
-# first contended cycle after FORMAL_STATE_CYCLES and written out as a Yosys witness
+# The start state of the walk-state tasks: a walk of the formal build with its fixed tags,
+# stopped after FORMAL_STATE_CYCLES once an MSHR starts to evict the watched line while an
+# L1 holds it, and written out as a Yosys witness
 formal-walk-state:
 	@mkdir -p $(FORMAL_DIR)/walk_state
 	cd dv/formal && verilator --binary --assert -Wno-fatal -Wno-lint -Wno-style \

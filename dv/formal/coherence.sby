@@ -1,53 +1,54 @@
 [tasks]
-bmc
-ci
-bmc_walk walk
-reach_read reach
-reach_handover reach
-reach_walk walk
-pdr_single_writer pdr
-pdr_inclusion pdr
+ci aig
+bmc aig
+reach_read reach aig
+reach_handover reach aig
+bmc_walk walk aig
+reach_refill walk aig
+prove induction
+prove_data induction
+progress induction
 
 [options]
-bmc: mode bmc
-bmc: depth 36
 ci: mode bmc
 ci: depth 20
-bmc_walk: mode bmc
-bmc_walk: depth 24
+bmc: mode bmc
+bmc: depth 30
 reach: mode bmc
 reach: depth 48
 reach: expect fail
 reach_handover: vcd off
-reach_walk: mode bmc
-reach_walk: depth 24
-reach_walk: expect fail
-reach_walk: vcd off
-pdr: mode prove
+bmc_walk: mode bmc
+bmc_walk: depth 24
+reach_refill: mode bmc
+reach_refill: depth 40
+reach_refill: expect fail
+reach_refill: vcd off
+induction: mode prove
+induction: depth 8
 multiclock off
-bmc: timeout 5400
 ci: timeout 1200
-walk: timeout 2700
-reach_read: timeout 5400
-reach_handover: timeout 1800
-pdr: timeout 900
+bmc: timeout 7200
+reach: timeout 5400
+walk: timeout 5400
+induction: timeout 5400
 
 [engines]
-bmc: abc dc2; scleanup; &get; &scorr; &put; dc2; bmc3 -c
 ci: abc dc2; scleanup; &get; &scorr; &put; dc2; bmc3 -c
+bmc: abc dc2; scleanup; &get; &scorr; &put; dc2; bmc3 -c
 walk: abc dc2; scleanup; &get; &scorr; &put; dc2; bmc3 -c
 reach_read: abc dc2; scleanup; bmc3 -c
 reach_handover: abc dc2; scleanup; &get; &scorr; &put; dc2; bmc3 -c
-pdr: abc dc2; scleanup; &get; &scorr; &put; dc2; pdr
+induction: smtbmc yices
 
 [script]
 reach_read: read_slang -F dv/formal/fl2_fv.f --top fl2_fv_top -G REACH=1
 reach_handover: read_slang -F dv/formal/fl2_fv.f --top fl2_fv_top -G REACH=2
-reach_walk: read_slang -F dv/formal/fl2_fv.f --top fl2_fv_top -G REACH=1
-bmc: read_slang -F dv/formal/fl2_fv.f --top fl2_fv_top
+reach_refill: read_slang -F dv/formal/fl2_fv.f --top fl2_fv_top -G REACH=3
 ci: read_slang -F dv/formal/fl2_fv.f --top fl2_fv_top
+bmc: read_slang -F dv/formal/fl2_fv.f --top fl2_fv_top
 bmc_walk: read_slang -F dv/formal/fl2_fv.f --top fl2_fv_top
-pdr: read_slang -F dv/formal/fl2_fv.f --top fl2_fv_top
+induction: read_slang -F dv/formal/fl2_fv.f --top fl2_fv_top
 prep -top fl2_fv_top
 walk: flatten
 memory_nordff
@@ -55,16 +56,27 @@ memory_map
 setundef -init -zero
 walk: async2sync
 walk: sim -r ../../walk_state.yw -w -assert -q
-techmap
-opt -fast
+aig: techmap
+aig: opt -fast
 setundef -anyseq
-bmc: chformal -assert -remove t:$check n:*sva_progress %i
 ci: chformal -assert -remove t:$check n:*sva_progress %i
+bmc: chformal -assert -remove t:$check n:*sva_progress %i
 bmc_walk: chformal -assert -remove t:$assert n:*sva_progress %i
-reach_walk: chformal -assert -remove t:$assert n:reach_* %d
+reach_refill: chformal -assert -remove t:$assert n:reach_* %d
 reach: chformal -assert -remove t:$check n:reach_* %d
-pdr_single_writer: chformal -assert -remove t:$check n:*single_writer %d
-pdr_inclusion: chformal -assert -remove t:$check n:*inclusion %d
+prove: chformal -assert -remove t:$check n:*progress %i
+prove: chformal -assert -remove t:$check n:*data_held %i
+prove: chformal -assert -remove t:$check n:*data_read %i
+prove: chformal -assert -remove t:$check n:*memory_newer %i
+prove: chformal -assert -remove t:$check n:*memory_current %i
+prove: chformal -assert -remove t:$check n:*inv_l2_current %i
+prove_data: chformal -assert -remove t:$check n:*progress %i
+progress: chformal -assert -remove t:$check n:*sva_progress %i
+progress: chformal -assert -remove t:$check n:*data_held %i
+progress: chformal -assert -remove t:$check n:*data_read %i
+progress: chformal -assert -remove t:$check n:*memory_newer %i
+progress: chformal -assert -remove t:$check n:*memory_current %i
+progress: chformal -assert -remove t:$check n:*inv_l2_current %i
 
 [files]
 rtl ../../rtl

@@ -1,25 +1,29 @@
-// Abstract ACE L1 for the proofs, holding the one watched line
+// Abstract ACE L1 for the proofs, holding a few lines of one L2 set
 //
-// The core keeps the real ACE state of the watched line and the value of the watched
-// byte, and every choice it makes (which request, when, how a snoop is answered) comes
-// from a free input, limited to what ACE and the L1 obligations of the specification
-// allow. It has at most one transaction and one snoop of its own in flight.
+// The core keeps the real ACE state of each of its lines and the value of the watched
+// byte of line 0, and every choice it makes (which line, which request, when, how a
+// snoop is answered) comes from a free input, limited to what ACE and the L1 obligations
+// of the specification allow. It has at most one transaction and one snoop of its own
+// in flight. The lines outnumber the L2 ways, so the L2 must evict them.
 module fl2_fv_l1
   import fl2_pkg::*;
 #(
     parameter int unsigned CORE = 0,
-    parameter int unsigned STALL_LIMIT = 4
+    parameter int unsigned STALL_LIMIT = 4,
+    parameter int unsigned LINES = 3,
+    localparam int unsigned LINE_IDX_W = $clog2(LINES)
 ) (
     input logic clk,
     input logic rst_n,
 
-    // Watched line and byte
-    input line_addr_t watch_line,
+    // Lines of the L1, line 0 being the watched one, and the watched byte
+    input line_addr_t [LINES-1:0] lines,
     input logic [OFFSET_W-1:0] watch_offset,
     input logic [7:0] next_value,
 
     // Free choices
     input logic choose_issue,
+    input logic [LINE_IDX_W-1:0] choose_line,
     input op_e choose_op,
     input logic choose_store,
     input logic choose_drop,
@@ -74,6 +78,7 @@ module fl2_fv_l1
     // ACE, snoop side
     input logic acvalid,
     output logic acready,
+    input logic [ADDR_W-1:0] acaddr,
     input logic [3:0] acsnoop,
     output logic crvalid,
     input logic crready,
@@ -84,8 +89,12 @@ module fl2_fv_l1
     output logic cdlast,
 
     // Seen by the harness
-    output logic [2:0] state,
+    output logic [LINES-1:0][2:0] state,
     output logic [7:0] value,
+    output logic [LINE_IDX_W-1:0] tx_line,
+    output op_e tx_op,
+    output logic tx_active,
+    output logic tx_read,
     output logic store,
     output logic [7:0] store_value,
     output logic nosnoop_issue,
@@ -117,6 +126,7 @@ module fl2_fv_l1
 
   tx_e tx_q;
   op_e op_q;
+  logic [LINE_IDX_W-1:0] line_q;
   logic aw_done_q;
   logic [BEAT_IDX_W:0] w_count_q;
   logic [BEAT_IDX_W:0] r_count_q;
@@ -124,14 +134,17 @@ module fl2_fv_l1
   logic [7:0] r_value_q;
   logic [7:0] w_value_q;
   logic [BEAT_BYTES-1:0] wstrb_q;
-  logic [2:0] state_q;
+  logic [LINES-1:0][2:0] state_q;
   logic [7:0] value_q;
 
   logic snoop_busy_q;
   logic [3:0] snoop_q;
+  logic [LINE_IDX_W-1:0] snoop_line_q;
+  logic snoop_known_q;
   logic cr_pending_q;
   logic [4:0] crresp_q;
   logic [BEAT_IDX_W:0] cd_count_q;
+  logic cd_watched_q;
   logic [7:0] cd_value_q;
 
   logic [BEAT_IDX_W-1:0] watch_beat;
@@ -181,6 +194,21 @@ module fl2_fv_l1
     return beat[lane*8+:8];
   endfunction
 
+  // Snooped line
+  logic [LINE_IDX_W-1:0] ac_line;
+  logic ac_known;
+
+  always_comb begin
+    ac_line  = '0;
+    ac_known = 1'b0;
+    for (int unsigned index = 0; index < LINES; index++) begin
+      if (addr_line(acaddr) == lines[index]) begin
+        ac_line  = LINE_IDX_W'(index);
+        ac_known = 1'b1;
+      end
+    end
+  end
+
   // Handshakes
   logic issue;
   logic ar_fire;
@@ -196,9 +224,10 @@ module fl2_fv_l1
   logic r_done;
   logic write_outstanding;
   logic w_sent;
+  logic watched;
 
   assign quiet = tx_q == TX_IDLE && !snoop_busy_q && cd_count_q == '0;
-  assign issue = quiet && choose_issue && op_legal(choose_op, state_q);
+  assign issue = quiet && choose_issue && op_legal(choose_op, state_q[choose_line]);
   assign ar_fire = arvalid && arready;
   assign r_fire = rvalid && rready;
   assign aw_fire = awvalid && awready;
@@ -210,6 +239,7 @@ module fl2_fv_l1
   assign r_first = r_fire && r_count_q == '0;
   assign r_done = r_fire && rlast;
   assign w_sent = op_q == OP_EVICT || w_count_q == (BEAT_IDX_W + 1)'(BEATS_PER_LINE);
+  assign watched = line_q == '0;
 
   // Data travels with a WriteBack or WriteClean from AWVALID until B
   assign write_outstanding = op_q inside {OP_WRITE_BACK, OP_WRITE_CLEAN} &&
@@ -218,7 +248,7 @@ module fl2_fv_l1
   // Read channel
   assign arvalid = tx_q == TX_AR;
   assign arid = ACE_ID_W'(CORE);
-  assign araddr = {watch_line, {OFFSET_W{1'b0}}};
+  assign araddr = {lines[line_q], {OFFSET_W{1'b0}}};
   assign arlen = 8'd3;
   assign arsize = 3'd4;
   assign arburst = BURST_INCR;
@@ -230,7 +260,7 @@ module fl2_fv_l1
   // Write channel
   assign awvalid = tx_q == TX_AW && !aw_done_q;
   assign awid = ACE_ID_W'(CORE);
-  assign awaddr = {watch_line, {OFFSET_W{1'b0}}};
+  assign awaddr = {lines[line_q], {OFFSET_W{1'b0}}};
   assign awlen = 8'd3;
   assign awsize = 3'd4;
   assign awburst = BURST_INCR;
@@ -244,7 +274,7 @@ module fl2_fv_l1
   always_comb begin
     wdata = choose_beat;
     wstrb = op_q == OP_WRITE_NOSNOOP ? choose_wstrb : '1;
-    if (w_count_q[BEAT_IDX_W-1:0] == watch_beat) begin
+    if (watched && w_count_q[BEAT_IDX_W-1:0] == watch_beat) begin
       wdata[watch_lane*8+:8] = w_value_q;
       if (op_q == OP_WRITE_NOSNOOP) wstrb = wstrb_q;
     end
@@ -259,29 +289,34 @@ module fl2_fv_l1
 
   always_comb begin
     cddata = choose_beat;
-    if ((BEAT_IDX_W + 1)'(BEATS_PER_LINE) - cd_count_q == (BEAT_IDX_W + 1)'(watch_beat)) begin
+    if (cd_watched_q &&
+        (BEAT_IDX_W + 1)'(BEATS_PER_LINE) - cd_count_q == (BEAT_IDX_W + 1)'(watch_beat)) begin
       cddata[watch_lane*8+:8] = cd_value_q;
     end
   end
 
-  // Snoop answer and the state it leaves, taken from the line state when the CR is given
+  // Snoop answer and the state it leaves, taken from the line state when the CR is given.
+  // A snoop of a line the core never uses finds it Invalid.
+  logic [2:0] snooped_state;
   logic [2:0] snoop_state;
   logic [4:0] snoop_resp;
+
+  assign snooped_state = snoop_known_q ? state_q[snoop_line_q] : L1_I;
 
   always_comb begin
     logic dirty;
     logic unique_state;
-    dirty = state_q inside {L1_UD, L1_SD};
-    unique_state = state_q inside {L1_UC, L1_UD};
+    dirty = snooped_state inside {L1_UD, L1_SD};
+    unique_state = snooped_state inside {L1_UC, L1_UD};
     snoop_state = L1_I;
     snoop_resp = '0;
     snoop_resp[CR_WAS_UNIQUE] = unique_state;
-    if (write_outstanding) begin
+    if (write_outstanding && snoop_known_q && snoop_line_q == line_q) begin
       snoop_resp[CR_IS_SHARED] = 1'b1;
       if (snoop_q == ACSNOOP_READ_SHARED || snoop_q == ACSNOOP_CLEAN_SHARED) begin
-        snoop_state = state_q == L1_I ? L1_I : L1_SC;
+        snoop_state = snooped_state == L1_I ? L1_I : L1_SC;
       end
-    end else if (state_q != L1_I) begin
+    end else if (snooped_state != L1_I) begin
       case (snoop_q)
         ACSNOOP_READ_SHARED: begin
           snoop_resp[CR_DATA_TRANSFER] = dirty || choose_data;
@@ -299,7 +334,7 @@ module fl2_fv_l1
           snoop_resp[CR_PASS_DIRTY] = dirty;
           snoop_resp[CR_IS_SHARED] = choose_keep;
           if (!choose_keep) snoop_state = L1_I;
-          else if (state_q == L1_UC && choose_pass) snoop_state = L1_UC;
+          else if (snooped_state == L1_UC && choose_pass) snoop_state = L1_UC;
           else snoop_state = L1_SC;
         end
         ACSNOOP_CLEAN_INVALID: begin
@@ -312,11 +347,20 @@ module fl2_fv_l1
   end
 
   // Line state after the last R beat
+  logic answer;
+  logic fill;
+  logic [2:0] tx_state;
+
+  assign answer = snoop_busy_q && !cr_pending_q && choose_answer;
+  assign fill   = tx_q == TX_R && r_done;
   logic [2:0] fill_state;
   logic fill_store;
 
+  assign tx_state = answer && snoop_known_q && snoop_line_q == line_q ? snoop_state :
+      state_q[line_q];
+
   always_comb begin
-    fill_state = state_q;
+    fill_state = tx_state;
     fill_store = 1'b0;
     if (rresp_q[1:0] == RESP_OKAY) begin
       case (op_q)
@@ -326,11 +370,11 @@ module fl2_fv_l1
         end
         OP_CLEAN_UNIQUE: begin
           // A copy lost to a snoop is either given up or written whole
-          if (state_q == L1_I) begin
+          if (tx_state == L1_I) begin
             fill_store = choose_keep;
             fill_state = choose_keep ? L1_UD : L1_I;
           end else begin
-            fill_state = state_q == L1_SD ? L1_UD : L1_UC;
+            fill_state = tx_state == L1_SD ? L1_UD : L1_UC;
           end
         end
         OP_MAKE_UNIQUE: begin
@@ -343,9 +387,12 @@ module fl2_fv_l1
   end
 
   logic local_store;
-  assign local_store = quiet && !issue && choose_store && state_q inside {L1_UC, L1_UD};
 
-  assign store = local_store || (tx_q == TX_R && r_done && fill_store);
+  assign local_store = quiet && !issue && choose_store &&
+      state_q[choose_line] inside {L1_UC, L1_UD};
+
+  // Only line 0 carries a numbered value
+  assign store = (local_store && choose_line == '0) || (fill && fill_store && watched);
   assign store_value = next_value;
 
   // Transaction
@@ -353,6 +400,7 @@ module fl2_fv_l1
     if (!rst_n) begin
       tx_q <= TX_IDLE;
       op_q <= OP_READ_SHARED;
+      line_q <= '0;
       aw_done_q <= 1'b0;
       w_count_q <= '0;
       r_count_q <= '0;
@@ -365,6 +413,7 @@ module fl2_fv_l1
         TX_IDLE: begin
           if (issue) begin
             op_q <= choose_op;
+            line_q <= choose_line;
             aw_done_q <= 1'b0;
             w_count_q <= '0;
             r_count_q <= '0;
@@ -402,18 +451,24 @@ module fl2_fv_l1
     if (!rst_n) begin
       snoop_busy_q <= 1'b0;
       snoop_q <= '0;
+      snoop_line_q <= '0;
+      snoop_known_q <= 1'b0;
       cr_pending_q <= 1'b0;
       crresp_q <= '0;
       cd_count_q <= '0;
+      cd_watched_q <= 1'b0;
       cd_value_q <= '0;
     end else begin
       if (ac_fire) begin
         snoop_busy_q <= 1'b1;
         snoop_q <= acsnoop;
+        snoop_line_q <= ac_line;
+        snoop_known_q <= ac_known;
       end
-      if (snoop_busy_q && !cr_pending_q && choose_answer) begin
+      if (answer) begin
         cr_pending_q <= 1'b1;
         crresp_q <= snoop_resp;
+        cd_watched_q <= snoop_known_q && snoop_line_q == '0;
         cd_value_q <= value_q;
       end
       if (cr_fire) begin
@@ -425,45 +480,77 @@ module fl2_fv_l1
     end
   end
 
-  // Line state
+  // Line states. A snoop answer and the last R beat may fall in one cycle, on different
+  // lines or, with the snoop ordered first, on the same one, so the fill follows the
+  // answer. The other steps need a quiet core.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_q <= L1_I;
+      state_q <= '0;
       value_q <= '0;
-    end else if (snoop_busy_q && !cr_pending_q && choose_answer) begin
-      state_q <= snoop_state;
-    end else if (tx_q == TX_R && r_done) begin
-      state_q <= fill_state;
-      if (fill_store) value_q <= next_value;
-      else if (op_q inside {OP_READ_SHARED, OP_READ_UNIQUE} && rresp_q[1:0] == RESP_OKAY) begin
-        value_q <= r_count_q[BEAT_IDX_W-1:0] == watch_beat ? byte_of(rdata, watch_lane) : r_value_q;
+    end else if (answer || fill) begin
+      if (answer && snoop_known_q) state_q[snoop_line_q] <= snoop_state;
+      if (fill) begin
+        state_q[line_q] <= fill_state;
+        if (watched && fill_store) value_q <= next_value;
+        else if (watched && op_q inside {OP_READ_SHARED, OP_READ_UNIQUE} &&
+                 rresp_q[1:0] == RESP_OKAY) begin
+          value_q <= r_count_q[BEAT_IDX_W-1:0] == watch_beat ? byte_of(rdata, watch_lane) :
+              r_value_q;
+        end
       end
     end else if (issue) begin
       // WriteBack and Evict give the line up when presented, WriteClean leaves it clean
       case (choose_op)
-        OP_WRITE_BACK, OP_EVICT: state_q <= L1_I;
-        OP_WRITE_CLEAN: state_q <= state_q == L1_UD ? L1_UC : L1_SC;
+        OP_WRITE_BACK, OP_EVICT: state_q[choose_line] <= L1_I;
+        OP_WRITE_CLEAN: state_q[choose_line] <= state_q[choose_line] == L1_UD ? L1_UC : L1_SC;
         default: ;
       endcase
     end else if (local_store) begin
-      state_q <= L1_UD;
-      value_q <= next_value;
-    end else if (quiet && choose_drop && state_q inside {L1_SC, L1_UC}) begin
-      state_q <= L1_I;
+      state_q[choose_line] <= L1_UD;
+      if (choose_line == '0) value_q <= next_value;
+    end else if (quiet && choose_drop && state_q[choose_line] inside {L1_SC, L1_UC}) begin
+      state_q[choose_line] <= L1_I;
     end
   end
 
   assign state = state_q;
   assign value = value_q;
-  assign nosnoop_issue = issue && choose_op == OP_WRITE_NOSNOOP;
+  assign tx_line = line_q;
+  assign tx_op = op_q;
+  assign tx_active = tx_q != TX_IDLE;
+  assign tx_read = tx_q inside {TX_AR, TX_R, TX_RACK};
+  assign nosnoop_issue = issue && choose_op == OP_WRITE_NOSNOOP && choose_line == '0;
   assign nosnoop_value = w_value_q;
-  assign nosnoop_write = op_q == OP_WRITE_NOSNOOP && tx_q inside {TX_AW, TX_B};
-  assign nosnoop_done = op_q == OP_WRITE_NOSNOOP && tx_q == TX_B && b_fire && bresp == RESP_OKAY;
+  assign nosnoop_write = op_q == OP_WRITE_NOSNOOP && watched && tx_q inside {TX_AW, TX_B};
+  assign nosnoop_done = op_q == OP_WRITE_NOSNOOP && watched && tx_q == TX_B && b_fire &&
+      bresp == RESP_OKAY;
   assign read_beat = tx_q == TX_R && r_fire && r_count_q[BEAT_IDX_W-1:0] == watch_beat &&
-      op_q inside {OP_READ_SHARED, OP_READ_UNIQUE, OP_READ_NOSNOOP} &&
+      watched && op_q inside {OP_READ_SHARED, OP_READ_UNIQUE, OP_READ_NOSNOOP} &&
       rresp[1:0] == RESP_OKAY;
   assign read_nosnoop = op_q == OP_READ_NOSNOOP;
-  assign write_pending = write_outstanding || nosnoop_write;
+  assign write_pending = (write_outstanding && watched) || nosnoop_write;
+
+  // Model invariants: only reachable encodings and counts
+  for (genvar index = 0; index < LINES; index++) begin : gen_state_check
+    always @(posedge clk) begin
+      if (rst_n) inv_l1_state_legal : assert (state_q[index] <= L1_UD);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      inv_l1_tx_legal : assert (tx_q <= TX_WACK && op_q <= OP_EVICT && line_q < LINE_IDX_W'(LINES));
+      inv_l1_counts :
+      assert (r_count_q <= (BEAT_IDX_W + 1)'(BEATS_PER_LINE) &&
+                              w_count_q <= (BEAT_IDX_W + 1)'(BEATS_PER_LINE) &&
+                              cd_count_q <= (BEAT_IDX_W + 1)'(BEATS_PER_LINE));
+      inv_l1_tx_kind : assert (tx_q inside {TX_IDLE, TX_AW, TX_B, TX_WACK} || !op_is_write(op_q));
+      inv_l1_tx_write : assert (!(tx_q inside {TX_AW, TX_B, TX_WACK}) || op_is_write(op_q));
+      inv_l1_snoop_steps :
+      assert ((!cr_pending_q || snoop_busy_q) && (cd_count_q == '0 || !snoop_busy_q));
+      inv_l1_snoop_line : assert (snoop_line_q < LINE_IDX_W'(LINES));
+    end
+  end
 
   // Request age, from the handshake to the last response beat
   always_ff @(posedge clk) begin
@@ -479,7 +566,8 @@ module fl2_fv_l1
   assign busy = (tx_q == TX_R) || (tx_q == TX_B) || (tx_q == TX_AW && aw_done_q);
 
   // ACE lets an L1 stall its ready signals and its answers as long as it likes, so the
-  // proofs of progress bound them here
+  // proofs of progress bound them here. The core takes one snoop at a time, so AC waits
+  // are counted only once the last snoop's data has gone.
   logic [3:0] r_stall_q;
   logic [3:0] b_stall_q;
   logic [3:0] ac_stall_q;
@@ -494,16 +582,18 @@ module fl2_fv_l1
       cr_wait_q  <= '0;
       ack_wait_q <= '0;
     end else begin
-      r_stall_q  <= rvalid && !rready ? r_stall_q + 1'b1 : '0;
-      b_stall_q  <= bvalid && !bready ? b_stall_q + 1'b1 : '0;
-      ac_stall_q <= acvalid && !acready ? ac_stall_q + 1'b1 : '0;
-      cr_wait_q  <= snoop_busy_q && !cr_pending_q ? cr_wait_q + 1'b1 : '0;
+      r_stall_q <= rvalid && !rready ? r_stall_q + 1'b1 : '0;
+      b_stall_q <= bvalid && !bready ? b_stall_q + 1'b1 : '0;
+      ac_stall_q <= acvalid && !acready && !snoop_busy_q && cd_count_q == '0 ?
+          ac_stall_q + 1'b1 : '0;
+      cr_wait_q <= snoop_busy_q && !cr_pending_q ? cr_wait_q + 1'b1 : '0;
       ack_wait_q <= tx_q inside {TX_RACK, TX_WACK} && !rack && !wack ? ack_wait_q + 1'b1 : '0;
     end
   end
 
   always @(posedge clk) begin
     if (rst_n) begin
+      assume (choose_line < LINE_IDX_W'(LINES));
       assume (r_stall_q < 4'(STALL_LIMIT));
       assume (b_stall_q < 4'(STALL_LIMIT));
       assume (ac_stall_q < 4'(STALL_LIMIT));

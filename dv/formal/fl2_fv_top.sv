@@ -8,7 +8,9 @@ module fl2_fv_top
     parameter int unsigned WATCH_BYTE = 39,
     parameter bit FIXED_TAG = 1'b1,
     parameter logic [TAG_W-1:0] WATCH_TAG = TAG_W'(24'h96_5a3c),
-    parameter int unsigned REACH = 0
+    parameter int unsigned REACH = 0,
+    parameter int unsigned LINES = 3,
+    localparam int unsigned LINE_IDX_W = $clog2(LINES)
 ) (
     input logic clk,
 
@@ -18,6 +20,7 @@ module fl2_fv_top
 
     // Free choices of the L1s
     input logic [NUM_CORES-1:0] choose_issue,
+    input logic [NUM_CORES-1:0][LINE_IDX_W-1:0] choose_line,
     input op_e [NUM_CORES-1:0] choose_op,
     input logic [NUM_CORES-1:0] choose_store,
     input logic [NUM_CORES-1:0] choose_drop,
@@ -65,6 +68,15 @@ module fl2_fv_top
   assign watch_line   = FIXED_TAG ? {WATCH_TAG, watch_line_q[LINE_ADDR_W-TAG_W-1:0]} : watch_line_q;
   assign watch_offset = OFFSET_W'(WATCH_BYTE);
   assign watch_addr   = {watch_line, watch_offset};
+
+  // The L1 lines share the set of the watched line and outnumber its ways. Line k flips
+  // the top two tag bits by k, which keeps every tag distinct and, with the fixed tag,
+  // not zero.
+  line_addr_t [LINES-1:0] lines;
+
+  for (genvar index = 0; index < LINES; index++) begin : gen_line
+    assign lines[index] = watch_line ^ {2'(index), {(LINE_ADDR_W - 2) {1'b0}}};
+  end
 
   // Top-level ports
   logic [NUM_CORES-1:0] ace_arvalid;
@@ -271,7 +283,11 @@ module fl2_fv_top
   logic [7:0] next_value;
   logic [7:0] golden_q;
 
-  logic [NUM_CORES-1:0][2:0] l1_state;
+  logic [NUM_CORES-1:0][LINES-1:0][2:0] l1_state;
+  logic [NUM_CORES-1:0][LINE_IDX_W-1:0] l1_tx_line;
+  op_e [NUM_CORES-1:0] l1_tx_op;
+  logic [NUM_CORES-1:0] l1_tx_active;
+  logic [NUM_CORES-1:0] l1_tx_read;
   logic [NUM_CORES-1:0][7:0] l1_value;
   logic [NUM_CORES-1:0] l1_store;
   logic [NUM_CORES-1:0][7:0] l1_store_value;
@@ -290,14 +306,16 @@ module fl2_fv_top
   for (genvar core = 0; core < NUM_CORES; core++) begin : gen_l1
     fl2_fv_l1 #(
         .CORE(core),
-        .STALL_LIMIT(STALL_LIMIT)
+        .STALL_LIMIT(STALL_LIMIT),
+        .LINES(LINES)
     ) u_l1 (
         .clk(clk),
         .rst_n(rst_n),
-        .watch_line(watch_line),
+        .lines(lines),
         .watch_offset(watch_offset),
         .next_value(next_value),
         .choose_issue(choose_issue[core]),
+        .choose_line(choose_line[core]),
         .choose_op(choose_op[core]),
         .choose_store(choose_store[core]),
         .choose_drop(choose_drop[core]),
@@ -346,6 +364,7 @@ module fl2_fv_top
         .wack(ace_wack[core]),
         .acvalid(ace_acvalid[core]),
         .acready(ace_acready[core]),
+        .acaddr(ace_acaddr[core]),
         .acsnoop(ace_acsnoop[core]),
         .crvalid(ace_crvalid[core]),
         .crready(ace_crready[core]),
@@ -356,6 +375,10 @@ module fl2_fv_top
         .cdlast(ace_cdlast[core]),
         .state(l1_state[core]),
         .value(l1_value[core]),
+        .tx_line(l1_tx_line[core]),
+        .tx_op(l1_tx_op[core]),
+        .tx_active(l1_tx_active[core]),
+        .tx_read(l1_tx_read[core]),
         .store(l1_store[core]),
         .store_value(l1_store_value[core]),
         .nosnoop_issue(l1_nosnoop_issue[core]),
@@ -466,16 +489,18 @@ module fl2_fv_top
     assign watch_row[way] = watch_code_row[way*TAG_CODE_W+:TAG_ENTRY_W];
   end
 
-  logic [NUM_CORES-1:0] l2_holder;
-  logic l2_dirty;
+  logic [LINES-1:0][NUM_CORES-1:0] l2_holder;
+  logic [LINES-1:0] l2_dirty;
 
   always_comb begin
     l2_holder = '0;
-    l2_dirty  = 1'b0;
-    for (int unsigned way = 0; way < NUM_WAYS; way++) begin
-      if (watch_row[way].valid && watch_row[way].tag == addr_tag(watch_addr)) begin
-        l2_holder |= watch_row[way].holders;
-        l2_dirty |= watch_row[way].dirty;
+    l2_dirty  = '0;
+    for (int unsigned index = 0; index < LINES; index++) begin
+      for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+        if (watch_row[way].valid && watch_row[way].tag == line_tag(lines[index])) begin
+          l2_holder[index] |= watch_row[way].holders;
+          l2_dirty[index] |= watch_row[way].dirty;
+        end
       end
     end
   end
@@ -513,14 +538,13 @@ module fl2_fv_top
     any_dirty = 1'b0;
     any_write = 1'b0;
     for (int unsigned core = 0; core < NUM_CORES; core++) begin
-      any_dirty |= l1_state[core] inside {L1_UD, L1_SD};
+      any_dirty |= l1_state[core][0] inside {L1_UD, L1_SD};
       any_write |= l1_write_pending[core];
     end
   end
 
   for (genvar core = 0; core < NUM_CORES; core++) begin : gen_check
     logic [7:0] read_value;
-    logic other_holds;
 
     assign read_value = ace_rdata[core][watch_offset[3:0]*8+:8];
 
@@ -535,18 +559,27 @@ module fl2_fv_top
 
     assign read_current = l1_read_nosnoop[core] ?
         read_value - floor_q <= golden_q - floor_q : read_value == golden_q;
-    assign other_holds = l1_state[NUM_CORES-1-core] != L1_I;
+
+    for (genvar index = 0; index < LINES; index++) begin : gen_line
+      logic other_holds;
+
+      assign other_holds = l1_state[NUM_CORES-1-core][index] != L1_I;
+
+      always @(posedge clk) begin
+        if (rst_n) begin
+          // Single writer
+          if (l1_state[core][index] inside {L1_UC, L1_UD}) single_writer : assert (!other_holds);
+
+          // Inclusion
+          if (l1_state[core][index] != L1_I) inclusion : assert (l2_holder[index][core]);
+        end
+      end
+    end
 
     always @(posedge clk) begin
       if (rst_n) begin
-        // Single writer
-        if (l1_state[core] inside {L1_UC, L1_UD}) single_writer : assert (!other_holds);
-
-        // Inclusion
-        if (l1_state[core] != L1_I) inclusion : assert (l2_holder[core]);
-
         // Data held and data read
-        if (l1_state[core] != L1_I) begin
+        if (l1_state[core][0] != L1_I) begin
           data_held :
           assert (l1_value[core] == golden_q ||
                               (nosnoop_pending && l1_value[core] == nosnoop_value));
@@ -572,8 +605,284 @@ module fl2_fv_top
       end
 
       // Memory is current once no cache holds the line dirty
-      if (!any_dirty && !any_write && !l2_dirty && !line_in_flight && !memory_write_in_flight) begin
+      if (!any_dirty && !any_write && !l2_dirty[0] && !line_in_flight && !memory_write_in_flight) begin
         memory_current : assert (memory_value == golden_q);
+      end
+    end
+  end
+
+  // Strengthening invariants. They tie the directory entries, the MSHRs, the write-back
+  // entries and the L1 models together, so that the properties above become inductive.
+  mshr_state_e [NUM_MSHRS-1:0] mshr_state;
+  line_addr_t [NUM_MSHRS-1:0] mshr_line;
+  logic [NUM_MSHRS-1:0] mshr_victim;
+  tag_t [NUM_MSHRS-1:0] mshr_victim_tag;
+  logic [WB_ENTRIES-1:0] wb_valid;
+  line_addr_t [WB_ENTRIES-1:0] wb_line;
+  tag_row_t [SETS_PER_BANK-1:0] set_rows;
+  logic [NUM_WAYS-1:0][7:0] l2_value;
+
+  for (genvar m = 0; m < NUM_MSHRS; m++) begin : gen_mshr_view
+    assign mshr_state[m] = u_dut.gen_bank[0].u_bank.u_mshr.u_entries.state[m];
+    assign mshr_line[m] = u_dut.gen_bank[0].u_bank.u_mshr.u_entries.line[m];
+    assign mshr_victim[m] = u_dut.gen_bank[0].u_bank.u_mshr.u_entries.victim[m];
+    assign mshr_victim_tag[m] = u_dut.gen_bank[0].u_bank.u_mshr.u_entries.victim_tag[m];
+  end
+
+  for (genvar e = 0; e < WB_ENTRIES; e++) begin : gen_wb_view
+    assign wb_valid[e] = u_dut.gen_bank[0].u_bank.u_victim.valid[e];
+    assign wb_line[e]  = u_dut.gen_bank[0].u_bank.u_victim.line[e];
+  end
+
+  // The watched byte of each way of the watched set. Verilator cannot name a macro
+  // inside the RAM wrapper, whose macro branches share one block name, so the walk keeps a
+  // copy of the byte from the write port instead.
+`ifdef VERILATOR
+  logic [7:0] l2_value_q[SETS_PER_BANK*NUM_WAYS];
+
+  always_ff @(posedge clk) begin
+    if (u_dut.gen_bank[0].u_bank.u_array_ctrl.data_ram_en &&
+        u_dut.gen_bank[0].u_bank.u_array_ctrl.arr.data_we &&
+        u_dut.gen_bank[0].u_bank.u_array_ctrl.data_ram_wmask[WATCH_BYTE*8]) begin
+      l2_value_q[u_dut.gen_bank[0].u_bank.u_array_ctrl.arr.data_row] <=
+          u_dut.gen_bank[0].u_bank.u_array_ctrl.data_ram_wdata[WATCH_BYTE*8+:8];
+    end
+  end
+
+  for (genvar way = 0; way < NUM_WAYS; way++) begin : gen_value_view
+    assign l2_value[way] = l2_value_q[{line_set(watch_line), way_idx_t'(way)}];
+  end
+`else
+  for (genvar way = 0; way < NUM_WAYS; way++) begin : gen_value_view
+    assign l2_value[way] = u_dut.gen_bank[0].u_bank.u_array_ctrl.u_data_ram.gen_macro
+        .gen_column[WATCH_BYTE/8].u_macro.mem[{
+      line_set(watch_line), way_idx_t'(way)
+    }][(WATCH_BYTE%8)*8+:8];
+  end
+`endif
+
+  for (genvar set = 0; set < SETS_PER_BANK; set++) begin : gen_set_view
+    for (genvar way = 0; way < NUM_WAYS; way++) begin : gen_way
+      assign set_rows[set][way] =
+          u_dut.gen_bank[0].u_bank.u_array_ctrl.u_tag_ram.gen_flops.mem[set][way*TAG_CODE_W+:TAG_ENTRY_W];
+    end
+  end
+
+  function automatic logic tag_known(tag_t tag);
+    logic known;
+    known = 1'b0;
+    for (int unsigned index = 0; index < LINES; index++) begin
+      known |= tag == line_tag(lines[index]);
+    end
+    return known;
+  endfunction
+
+  function automatic logic line_known(line_addr_t line);
+    logic known;
+    known = 1'b0;
+    for (int unsigned index = 0; index < LINES; index++) begin
+      known |= line == lines[index];
+    end
+    return known;
+  endfunction
+
+  // Per line: the entry, and whether an MSHR, a write-back entry or an L1 transaction
+  // works on it
+  logic [LINES-1:0] entry_valid;
+  tag_entry_t [LINES-1:0] entry;
+  way_idx_t [LINES-1:0] entry_way;
+  logic [LINES-1:0] mshr_on;
+  logic [LINES-1:0] wb_on;
+  logic [LINES-1:0][NUM_CORES-1:0] tx_on;
+
+  always_comb begin
+    for (int unsigned index = 0; index < LINES; index++) begin
+      entry_valid[index] = 1'b0;
+      entry[index] = '0;
+      entry_way[index] = '0;
+      for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+        if (watch_row[way].valid && watch_row[way].tag == line_tag(lines[index])) begin
+          entry_valid[index] = 1'b1;
+          entry[index] = watch_row[way];
+          entry_way[index] = way_idx_t'(way);
+        end
+      end
+      mshr_on[index] = 1'b0;
+      for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
+        if (mshr_state[m] != M_FREE && (mshr_line[m] == lines[index] ||
+            (mshr_victim[m] && mshr_victim_tag[m] == line_tag(
+                lines[index]
+            )))) begin
+          mshr_on[index] = 1'b1;
+        end
+      end
+      wb_on[index] = 1'b0;
+      for (int unsigned e = 0; e < WB_ENTRIES; e++) begin
+        if (wb_valid[e] && wb_line[e] == lines[index]) wb_on[index] = 1'b1;
+      end
+      for (int unsigned core = 0; core < NUM_CORES; core++) begin
+        tx_on[index][core] = l1_tx_active[core] && l1_tx_line[core] == LINE_IDX_W'(index);
+      end
+    end
+  end
+
+  // A valid way of the watched set holds one of the L1 lines
+  for (genvar way = 0; way < NUM_WAYS; way++) begin : gen_way_check
+    always @(posedge clk) begin
+      if (rst_n && watch_row[way].valid) inv_dir_tag_known : assert (tag_known(watch_row[way].tag));
+    end
+  end
+
+  // The other sets stay empty
+  logic [SETS_PER_BANK-1:0] set_empty;
+
+  always_comb begin
+    for (int unsigned set = 0; set < SETS_PER_BANK; set++) begin
+      set_empty[set] = 1'b1;
+      for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+        if (set_rows[set][way].valid) set_empty[set] = 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      inv_dir_other_sets : assert ((set_empty | (SETS_PER_BANK'(1) << line_set(watch_line))) == '1);
+    end
+  end
+
+  // A busy MSHR holds one of the L1 lines, and so does its victim
+  for (genvar m = 0; m < NUM_MSHRS; m++) begin : gen_mshr_check
+    always @(posedge clk) begin
+      if (rst_n && mshr_state[m] != M_FREE) begin
+        inv_mshr_line_known : assert (line_known(mshr_line[m]));
+        if (mshr_victim[m]) inv_mshr_victim_known : assert (tag_known(mshr_victim_tag[m]));
+      end
+    end
+  end
+
+  // A valid write-back entry holds one of the L1 lines
+  for (genvar e = 0; e < WB_ENTRIES; e++) begin : gen_wb_check
+    always @(posedge clk) begin
+      if (rst_n && wb_valid[e]) inv_wb_line_known : assert (line_known(wb_line[e]));
+    end
+  end
+
+  // With no dirty copy, no write and no MSHR or write-back entry on the watched line, an L2
+  // copy of it holds the last written value
+  always @(posedge clk) begin
+    if (rst_n && entry_valid[0] && !any_dirty && !any_write && !mshr_on[0] && !wb_on[0]) begin
+      inv_l2_current : assert (l2_value[entry_way[0]] == golden_q);
+    end
+  end
+
+  for (genvar index = 0; index < LINES; index++) begin : gen_line_check
+    for (genvar core = 0; core < NUM_CORES; core++) begin : gen_core
+      always @(posedge clk) begin
+        if (rst_n) begin
+          // A unique copy is the only holder and the owner
+          if (l1_state[core][index] inside {L1_UC, L1_UD}) begin
+            inv_unique_owner :
+            assert (entry_valid[index] && entry[index].owner_valid &&
+                    entry[index].owner == core_idx_t'(core) &&
+                    entry[index].holders == core_mask_t'(1 << core));
+          end
+
+          // A dirty copy is the owner's
+          if (l1_state[core][index] inside {L1_SD, L1_UD}) begin
+            inv_dirty_owner :
+            assert (entry[index].owner_valid && entry[index].owner == core_idx_t'(core));
+          end
+
+          // A core that wrote a line back or evicted it holds no copy until it is done
+          if (tx_on[index][core] && l1_tx_op[core] inside {OP_WRITE_BACK, OP_EVICT}) begin
+            inv_l1_gave_up : assert (l1_state[core][index] == L1_I);
+          end
+        end
+      end
+    end
+  end
+
+  // Read slots of the ingress. A slot holds the read of its L1 from the AR to the RACK,
+  // and from the first R beat on, the L2 entry already records the grant. The encodings
+  // follow the slot states of fl2_ingress_read.
+  localparam logic [3:0] SLOT_FREE = 4'd0;
+  localparam logic [3:0] SLOT_DATA = 4'd6;
+  localparam logic [3:0] SLOT_SEND = 4'd7;
+  localparam logic [3:0] SLOT_RACK = 4'd8;
+
+  for (genvar core = 0; core < NUM_CORES; core++) begin : gen_slot_check
+    logic [READ_SLOTS-1:0][3:0] slot_state;
+    op_e [READ_SLOTS-1:0] slot_op;
+    line_addr_t [READ_SLOTS-1:0] slot_line;
+    logic [READ_SLOTS-1:0] slot_shared;
+    logic [READ_SLOTS-1:0] slot_error;
+    logic [READ_SLOTS-1:0] slot_busy;
+    logic [READ_SLOTS-1:0] slot_racked;
+    logic l1_reading;
+
+    for (genvar slot = 0; slot < READ_SLOTS; slot++) begin : gen_slot
+      logic granting;
+      logic [LINES-1:0] line_hit;
+      logic holder;
+      logic sole_owner;
+
+      assign slot_state[slot] = u_dut.gen_core[core].u_ingress.u_read.state_q[slot];
+      assign slot_op[slot] = u_dut.gen_core[core].u_ingress.u_read.op_q[slot];
+      assign slot_line[slot] = addr_line(u_dut.gen_core[core].u_ingress.u_read.addr_q[slot]);
+      assign slot_shared[slot] = u_dut.gen_core[core].u_ingress.u_read.shared_q[slot];
+      assign slot_error[slot] = u_dut.gen_core[core].u_ingress.u_read.error_q[slot];
+      assign slot_busy[slot] = slot_state[slot] != SLOT_FREE;
+      assign slot_racked[slot] = slot_state[slot] == SLOT_RACK;
+      assign granting = slot_state[slot] inside {SLOT_DATA, SLOT_SEND, SLOT_RACK} &&
+          !slot_error[slot] &&
+          slot_op[slot] inside {OP_READ_SHARED, OP_READ_UNIQUE, OP_CLEAN_UNIQUE, OP_MAKE_UNIQUE};
+
+      always_comb begin
+        holder = 1'b0;
+        sole_owner = 1'b0;
+        for (int unsigned index = 0; index < LINES; index++) begin
+          if (slot_line[slot] == lines[index]) begin
+            holder = entry_valid[index] && entry[index].holders[core];
+            sole_owner = entry_valid[index] && entry[index].owner_valid &&
+                entry[index].owner == core_idx_t'(core) &&
+                entry[index].holders == core_mask_t'(1 << core);
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (rst_n) begin
+          // Only the encodings of the slot states
+          inv_slot_legal : assert (slot_state[slot] <= SLOT_RACK);
+
+          // A busy slot holds the one read of its L1
+          if (slot_busy[slot]) begin
+            inv_slot_read :
+            assert (l1_reading && slot_line[slot] == lines[l1_tx_line[core]] &&
+                    slot_op[slot] == l1_tx_op[core]);
+          end
+
+          // A response ready or on its way holds the L1's grant in the L2 entry
+          if (granting) begin
+            inv_slot_holder : assert (holder);
+            if (!slot_shared[slot]) inv_slot_unique : assert (sole_owner);
+          end
+        end
+      end
+    end
+
+    assign l1_reading = l1_tx_active[core] && l1_tx_read[core];
+
+    always @(posedge clk) begin
+      if (rst_n) begin
+        // One busy slot per L1 read, none otherwise, once the AR is taken
+        inv_slot_count :
+        assert ($countones(slot_busy) == ((l1_reading && !ace_arvalid[core]) ? 1 : 0));
+
+        // The RACK queue lists the slots waiting for RACK
+        inv_rack_count :
+        assert (u_dut.gen_core[core].u_ingress.u_read.rack_count_q == $countones(slot_racked));
       end
     end
   end
@@ -588,10 +897,43 @@ module fl2_fv_top
     else if (l1_store[1] || l1_nosnoop_done[1]) written_by_first_q <= 1'b0;
   end
 
+  // A back-invalidation is a snoop of the watched line to a core holding it, sent while
+  // an MSHR evicts the line
+  logic line_evicting;
+  logic [NUM_CORES-1:0] back_invalidation;
+  logic back_invalidated_q;
+
+  always_comb begin
+    line_evicting = 1'b0;
+    for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
+      if (u_dut.gen_bank[0].u_bank.u_mshr.u_entries.state[m] != M_FREE &&
+          u_dut.gen_bank[0].u_bank.u_mshr.u_entries.victim[m] &&
+          u_dut.gen_bank[0].u_bank.u_mshr.u_entries.victim_tag[m] == line_tag(
+              watch_line
+          ) && line_set(
+              u_dut.gen_bank[0].u_bank.u_mshr.u_entries.line[m]
+          ) == line_set(
+              watch_line
+          )) begin
+        line_evicting = 1'b1;
+      end
+    end
+    for (int unsigned core = 0; core < NUM_CORES; core++) begin
+      back_invalidation[core] = line_evicting && ace_acvalid[core] && ace_acready[core] &&
+          addr_line(ace_acaddr[core]) == watch_line && l1_state[core][0] != L1_I;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) back_invalidated_q <= 1'b0;
+    else if (back_invalidation != '0) back_invalidated_q <= 1'b1;
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       if (REACH == 1) reach_read : assert (!l1_read_beat[0]);
       if (REACH == 2) reach_handover : assert (!(l1_read_beat[1] && written_by_first_q));
+      if (REACH == 3) reach_refill : assert (!(back_invalidated_q && l1_read_beat != '0));
     end
   end
 
@@ -599,11 +941,12 @@ module fl2_fv_top
   always @(posedge clk) begin
     if (rst_n) begin
       cover_read : cover (l1_read_beat[0]);
-      cover_shared : cover (l1_state[0] == L1_SC && l1_state[1] == L1_SC);
-      cover_unique : cover (l1_state[1] == L1_UD);
+      cover_shared : cover (l1_state[0][0] == L1_SC && l1_state[1][0] == L1_SC);
+      cover_unique : cover (l1_state[1][0] == L1_UD);
       cover_handover :
-      cover (l1_state[0] == L1_UD && golden_q != base_value && l1_value[1] != golden_q);
+      cover (l1_state[0][0] == L1_UD && golden_q != base_value && l1_value[1] != golden_q);
       cover_memory_write : cover (memory_write_watched);
+      cover_back_invalidation : cover (back_invalidation != '0);
     end
   end
 

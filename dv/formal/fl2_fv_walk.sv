@@ -5,6 +5,8 @@ module fl2_fv_walk #(
   import fl2_pkg::*;
 
   localparam int unsigned STALL_LIMIT = 4;
+  localparam int unsigned LINES = 3;
+  localparam int unsigned LINE_IDX_W = $clog2(LINES);
 
   logic clk = 1'b0;
   always #5 clk = ~clk;
@@ -14,6 +16,7 @@ module fl2_fv_walk #(
   int unsigned cycle = 0;
 
   logic [NUM_CORES-1:0] issue;
+  logic [NUM_CORES-1:0][LINE_IDX_W-1:0] pick;
   op_e [NUM_CORES-1:0] op;
   logic [NUM_CORES-1:0] store;
   logic [NUM_CORES-1:0] drop;
@@ -36,12 +39,14 @@ module fl2_fv_walk #(
   logic [7:0] memory_value;
 
   fl2_fv_top #(
-      .FIXED_TAG(FIXED_TAG)
+      .FIXED_TAG(FIXED_TAG),
+      .LINES(LINES)
   ) u_harness (
       .clk(clk),
       .watch_line_in(watch_line),
       .memory_value_in(memory_value),
       .choose_issue(issue),
+      .choose_line(pick),
       .choose_op(op),
       .choose_store(store),
       .choose_drop(drop),
@@ -78,6 +83,7 @@ module fl2_fv_walk #(
   logic [NUM_CORES-1:0] late_ac;
   logic [NUM_CORES-1:0] filling;
   logic [NUM_CORES-1:0] idle;
+  logic [NUM_CORES-1:0] watched_nosnoop;
 
   for (genvar core = 0; core < NUM_CORES; core++) begin : gen_late
     assign late_answer[core] = u_harness.gen_l1[core].u_l1.cr_wait_q >= STALL_LIMIT - 2;
@@ -93,6 +99,7 @@ module fl2_fv_walk #(
   always @(negedge clk) begin
     for (int unsigned core = 0; core < NUM_CORES; core++) begin
       issue[core] = $urandom_range(3) == 0;
+      pick[core] = LINE_IDX_W'($urandom_range(LINES - 1));
       op[core] = op_e'($urandom_range(11));
       store[core] = $urandom_range(2) == 0;
       drop[core] = $urandom_range(15) == 0;
@@ -109,17 +116,18 @@ module fl2_fv_walk #(
 
     // New values one at a time, and none around a WriteNoSnoop
     for (int unsigned core = 0; core < NUM_CORES; core++) begin
-      if (op[core] == OP_WRITE_NOSNOOP && !idle[NUM_CORES-1-core]) issue[core] = 1'b0;
+      watched_nosnoop[core] = op[core] == OP_WRITE_NOSNOOP && pick[core] == '0;
+      if (watched_nosnoop[core] && !idle[NUM_CORES-1-core]) issue[core] = 1'b0;
     end
-    if (issue[0] && issue[1] && (op[0] == OP_WRITE_NOSNOOP || op[1] == OP_WRITE_NOSNOOP)) begin
-      issue[1] = 1'b0;
-    end
-    if ((issue[0] && op[0] == OP_WRITE_NOSNOOP) || (issue[1] && op[1] == OP_WRITE_NOSNOOP)) begin
-      store = '0;
-    end
+    if (issue[0] && issue[1] && (watched_nosnoop[0] || watched_nosnoop[1])) issue[1] = 1'b0;
+    if ((issue[0] && watched_nosnoop[0]) || (issue[1] && watched_nosnoop[1])) store = '0;
     if (u_harness.nosnoop_pending) begin
-      issue = '0;
-      store = '0;
+      for (int unsigned core = 0; core < NUM_CORES; core++) begin
+        if (pick[core] == '0) begin
+          issue[core] = 1'b0;
+          store[core] = 1'b0;
+        end
+      end
     end
     if (store[0] && store[1]) store[1] = 1'b0;
     if (filling != '0) store = '0;
@@ -143,7 +151,7 @@ module fl2_fv_walk #(
   // Choices as a Yosys witness, so that the proofs can start from the state the walk left.
   // Step N holds the inputs of clock edge N, and a replay of N + 1 steps applies N edges,
   // so the last step written is that of the edge where the walk stops.
-  localparam int WITNESS_SIGNALS = 22;
+  localparam int WITNESS_SIGNALS = 23;
 
   int witness_fd = 0;
   string witness_file;
@@ -153,6 +161,7 @@ module fl2_fv_walk #(
       "watch_line_in",
       "memory_value_in",
       "choose_issue",
+      "choose_line",
       "choose_op",
       "choose_store",
       "choose_drop",
@@ -177,6 +186,7 @@ module fl2_fv_walk #(
       $bits(watch_line),
       8,
       NUM_CORES,
+      $bits(pick),
       $bits(op),
       NUM_CORES,
       NUM_CORES,
@@ -215,14 +225,14 @@ module fl2_fv_walk #(
 
   // The bits of a step list the signals from last to first, each MSB first
   task automatic write_step(bit last);
-    $fwrite(witness_fd, "    {\"bits\": \"%b%b%b%b%b%b%b%b%b%b%b%b%b%b%b%b%b%b%b%b%b0\"}%s\n",
+    $fwrite(witness_fd, "    {\"bits\": \"%b%b%b%b%b%b%b%b%b%b%b%b%b%b%b%b%b%b%b%b%b%b0\"}%s\n",
             bvalid, wready, awready, rid, start, arready, wstrb, acready, bready, rready, ack,
-            answer, data, pass, keep, drop, store, op, issue, memory_value, watch_line,
+            answer, data, pass, keep, drop, store, op, pick, issue, memory_value, watch_line,
             last ? "" : ",");
     if (last) begin
       $fwrite(witness_fd, "  ]\n}\n");
       $fclose(witness_fd);
-      $display("walk state: issued %0d, last value 0x%h, memory 0x%h, L1 states %0d %0d, busy %b",
+      $display("walk state: issued %0d, last value 0x%h, memory 0x%h, L1 states %h %h, busy %b",
                u_harness.issued_q, u_harness.golden_q, u_harness.memory_value,
                u_harness.l1_state[0], u_harness.l1_state[1], u_harness.l1_busy);
     end
@@ -235,6 +245,7 @@ module fl2_fv_walk #(
   int unsigned both_shared = 0;
   int unsigned longest = 0;
   int unsigned crossed = 0;
+  int unsigned back_invalidations = 0;
   logic [NUM_CORES-1:0] crossing;
 
   for (genvar core = 0; core < NUM_CORES; core++) begin : gen_crossing
@@ -242,14 +253,14 @@ module fl2_fv_walk #(
         u_harness.ace_crvalid[core] && u_harness.ace_crready[core];
   end
 
-  // A witness run goes on past its cycle count until the line is contended, one core
-  // holding it dirty while the other waits on a request, so the proofs start from a busy state
-  logic contended;
+  // A witness run goes on past its cycle count until an MSHR starts to evict the watched
+  // line while an L1 still holds it, so the proofs start just ahead of a back-invalidation
+  logic evicting;
   logic stop;
 
-  assign contended = (u_harness.l1_state[0] inside {3'd2, 3'd4} && u_harness.l1_busy[1]) ||
-      (u_harness.l1_state[1] inside {3'd2, 3'd4} && u_harness.l1_busy[0]);
-  assign stop = cycle >= cycles && (witness_fd == 0 || contended);
+  assign evicting = u_harness.line_evicting &&
+      (u_harness.l1_state[0][0] != 3'd0 || u_harness.l1_state[1][0] != 3'd0);
+  assign stop = cycle >= cycles && (witness_fd == 0 || evicting);
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -257,18 +268,22 @@ module fl2_fv_walk #(
     if ((u_harness.ace_acvalid & u_harness.ace_acready) != '0) snoops <= snoops + 1;
     if (u_harness.memory_write_watched) memory_writes <= memory_writes + 1;
     if (crossing != '0) crossed <= crossed + 1;
+    if (u_harness.back_invalidation != '0) back_invalidations <= back_invalidations + 1;
     for (int unsigned core = 0; core < NUM_CORES; core++) begin
       if (u_harness.l1_busy_cycles[core] > longest) longest <= u_harness.l1_busy_cycles[core];
     end
-    if (u_harness.l1_state[0] == 3'd1 && u_harness.l1_state[1] == 3'd1) begin
+    if (u_harness.l1_state[0][0] == 3'd1 && u_harness.l1_state[1][0] == 3'd1) begin
       both_shared <= both_shared + 1;
     end
     if (witness_fd != 0) write_step(stop);
     if (stop) begin
       $write("walk seed %0d: %0d cycles, %0d reads of the byte, ", seed, cycle, reads);
       $write("%0d snoops, %0d of them crossing a write-back, ", snoops, crossed);
+      $write("%0d back-invalidations of the line, ", back_invalidations);
       $display("%0d memory writes, longest request %0d cycles", memory_writes, longest + 1);
-      if (reads == 0 || snoops == 0 || crossed == 0 || memory_writes == 0 || both_shared == 0) begin
+      // A witness run stops early, so only a full walk must reach every event
+      if (witness_fd == 0 && (reads == 0 || snoops == 0 || crossed == 0 || memory_writes == 0 ||
+                              both_shared == 0 || back_invalidations == 0)) begin
         $fatal(1, "walk seed %0d reached too little", seed);
       end
       $finish;
