@@ -180,7 +180,8 @@ module fl2_coherence_sva
     logic write_from_invalid;
 
     assign read_from_invalid = ace_arbar[core] == '0 &&
-        (ace_arsnoop[core] inside {ARSNOOP_CLEAN_INVALID, ARSNOOP_MAKE_INVALID} ||
+        (ace_arsnoop[core] inside {ARSNOOP_READ_SHARED, ARSNOOP_CLEAN_INVALID,
+                                   ARSNOOP_MAKE_INVALID} ||
          (ace_arsnoop[core] == ARSNOOP_READ_NOSNOOP && ace_ardomain[core] inside {2'b00, 2'b11}));
     assign write_from_invalid = ace_awbar[core] == '0 &&
         ace_awsnoop[core] inside {AWSNOOP_WRITE_NOSNOOP, AWSNOOP_WRITE_BACK, AWSNOOP_EVICT};
@@ -361,9 +362,92 @@ module fl2_coherence_sva
     end
   end
 
+  // Directory entries of the watched set
+  way_mask_t owner_holds;
+  logic tags_distinct;
+
+  always_comb begin
+    tags_distinct = 1'b1;
+    for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+      owner_holds[way] = !row_q[way].valid || !row_q[way].owner_valid ||
+          row_q[way].holders[row_q[way].owner];
+      for (int unsigned other = way + 1; other < NUM_WAYS; other++) begin
+        if (row_q[way].valid && row_q[other].valid && row_q[way].tag == row_q[other].tag) begin
+          tags_distinct = 1'b0;
+        end
+      end
+    end
+  end
+
+  // The owner of a valid entry is one of its holders
+  sva_dir_owner_holds :
+  assert property (@(posedge clk) !rst_n || set_failed_q || owner_holds == '1)
+  else $error("an entry of the watched set names an owner that is not a holder");
+
+  // No two valid ways of the watched set hold the same line
+  sva_dir_tag_once :
+  assert property (@(posedge clk) !rst_n || set_failed_q || tags_distinct)
+  else $error("two ways of the watched set hold the same line");
+
+  // MSHRs of every bank: one per line, and a victim is never the MSHR's own line
+  logic [NUM_BANKS-1:0] mshr_lines_distinct;
+  logic [NUM_BANKS-1:0] victims_other;
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : gen_mshr_tap
+    always_comb begin
+      mshr_lines_distinct[bank] = 1'b1;
+      victims_other[bank] = 1'b1;
+      for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
+        if (gen_bank[bank].u_bank.u_mshr.u_entries.state[m] != fl2_bank_pkg::M_FREE) begin
+          if (gen_bank[bank].u_bank.u_mshr.u_entries.victim[m] &&
+              gen_bank[bank].u_bank.u_mshr.u_entries.victim_tag[m] ==
+              fl2_bank_pkg::line_tag(
+                  gen_bank[bank].u_bank.u_mshr.u_entries.line[m]
+              )) begin
+            victims_other[bank] = 1'b0;
+          end
+          for (int unsigned other = m + 1; other < NUM_MSHRS; other++) begin
+            if (gen_bank[bank].u_bank.u_mshr.u_entries.state[other] != fl2_bank_pkg::M_FREE &&
+                gen_bank[bank].u_bank.u_mshr.u_entries.line[m] ==
+                gen_bank[bank].u_bank.u_mshr.u_entries.line[other]) begin
+              mshr_lines_distinct[bank] = 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  sva_mshr_line_once :
+  assert property (@(posedge clk) !rst_n || mshr_lines_distinct == '1)
+  else $error("two busy MSHRs of one bank hold the same line");
+
+  sva_mshr_victim_other :
+  assert property (@(posedge clk) !rst_n || victims_other == '1)
+  else $error("an MSHR evicts its own line");
+
+  // Entry of the watched line
+  logic entry_valid;
+  tag_entry_t entry;
+
+  always_comb begin
+    entry_valid = 1'b0;
+    entry = '0;
+    for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+      if (row_q[way].valid && row_q[way].tag == addr_tag({watch_line, 6'd0})) begin
+        entry_valid = 1'b1;
+        entry = row_q[way];
+      end
+    end
+  end
+
   // Invariants
   for (genvar core = 0; core < NUM_CORES; core++) begin : gen_check
     logic others_hold;
+    logic sole_owner;
+
+    assign sole_owner = entry_valid && entry.owner_valid && entry.owner == core_idx_t'(core) &&
+        entry.holders == core_mask_t'(1 << core);
 
     always_comb begin
       others_hold = 1'b0;
@@ -380,6 +464,41 @@ module fl2_coherence_sva
     assert property (@(posedge clk) !rst_n || set_failed_q || perm_q[core] == PERM_NONE ||
         holders[core])
     else $error("core %0d may hold the watched line without its holder bit in the L2", core);
+
+    // A read of the watched line whose response is ready or on its way to the core has
+    // its grant recorded in the L2 entry already: the core as a holder, and as the sole
+    // owner for a unique grant. The slot encodings follow fl2_ingress_read.
+    logic [READ_SLOTS-1:0] slot_granting;
+    logic [READ_SLOTS-1:0] slot_unique;
+
+    for (genvar slot = 0; slot < READ_SLOTS; slot++) begin : gen_slot
+      assign slot_granting[slot] = watching &&
+          fl2_top.gen_core[core].u_ingress.u_read.state_q[slot] inside {4'd6, 4'd7, 4'd8} &&
+          !fl2_top.gen_core[core].u_ingress.u_read.error_q[slot] &&
+          fl2_top.gen_core[core].u_ingress.u_read.op_q[slot] inside {OP_READ_SHARED, OP_READ_UNIQUE,
+                                                             OP_CLEAN_UNIQUE, OP_MAKE_UNIQUE} &&
+          addr_line(
+          fl2_top.gen_core[core].u_ingress.u_read.addr_q[slot]
+      ) == watch_line;
+      assign slot_unique[slot] = slot_granting[slot] &&
+          !fl2_top.gen_core[core].u_ingress.u_read.shared_q[slot];
+    end
+
+    sva_slot_holder :
+    assert property (@(posedge clk) !rst_n || set_failed_q || slot_granting == '0 ||
+        (entry_valid && entry.holders[core]))
+    else $error("core %0d has a response of the watched line without its holder bit", core);
+
+    sva_slot_unique :
+    assert property (@(posedge clk) !rst_n || set_failed_q || slot_unique == '0 || sole_owner)
+    else
+      $error("core %0d has a unique response of the watched line but is not its sole owner", core);
+
+    // A core that may hold the line unique is its only holder and its owner
+    sva_unique_owner :
+    assert property (@(posedge clk) !rst_n || set_failed_q || perm_q[core] != PERM_UNIQUE ||
+        sole_owner)
+    else $error("core %0d may hold the watched line unique but is not its sole owner", core);
 
     sva_progress :
     assert property (@(posedge clk) !rst_n || gen_core[core].wait_q < WAIT_W'(PROGRESS_LIMIT))
