@@ -119,7 +119,7 @@ FORMAL_DIR := $(abspath $(BUILD_DIR))/formal
 
 FORMAL_WALK_SEEDS ?= 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16 17 18 19 20
 FORMAL_STATE_SEED ?= 1
-FORMAL_STATE_CYCLES ?= 2000
+FORMAL_STATE_CYCLES ?= 0
 
 define run_sby_tasks
 	@mkdir -p $(FORMAL_DIR)
@@ -172,7 +172,8 @@ formal-walk:
 
 # The start state of the walk-state tasks: a walk of the formal build with its fixed tags,
 # stopped after FORMAL_STATE_CYCLES once an MSHR starts to evict the watched line while an
-# L1 holds it, and written out as a Yosys witness
+# L1 holds it, and written out as a Yosys witness. The default stops at the first such
+# eviction, before any back-invalidation, so that reach_refill finds its own.
 formal-walk-state:
 	@mkdir -p $(FORMAL_DIR)/walk_state
 	cd dv/formal && verilator --binary --assert -Wno-fatal -Wno-lint -Wno-style \

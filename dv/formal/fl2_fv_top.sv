@@ -686,6 +686,14 @@ module fl2_fv_top
     return known;
   endfunction
 
+  // Value bookkeeping: the last written value is the last number handed out, or the one
+  // before it while a WriteNoSnoop of it is outstanding
+  always @(posedge clk) begin
+    if (rst_n) begin
+      inv_golden_issued : assert (golden_q == base_value + issued_q - 8'(nosnoop_pending));
+    end
+  end
+
   // Per line: the entry, and whether an MSHR, a write-back entry or an L1 transaction
   // works on it
   logic [LINES-1:0] entry_valid;
