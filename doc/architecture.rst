@@ -691,27 +691,40 @@ Formal proofs
 -------------
 
 The proofs run SymbiYosys on the formal build (one bank, two cores, four
-sets, four ways, four MSHRs) inside a harness, ``dv/formal/fl2_fv_top.sv``.
-The harness puts two abstract L1s and an AXI4 memory around ``fl2_top`` and
-leaves every choice they make to free inputs. An L1 keeps the real ACE state
-of one watched line and the value of one watched byte in it. It picks any
+sets, two ways, four MSHRs, two read slots and two write buffers per port,
+two write-back entries) inside a harness, ``dv/formal/fl2_fv_top.sv``. The
+harness puts two abstract L1s and an AXI4 memory around ``fl2_top`` and
+leaves every choice they make to free inputs. Each L1 keeps the real ACE
+state of three lines that share one L2 set, and the value of one watched
+byte in the first of them, the watched line. It picks any line and any
 request that ACE and the L1 obligations of the interface specification allow
-from its state, stores, drops clean lines silently, answers snoops after a
-free delay with any legal end state, and stalls its ready signals. The memory
-keeps only the watched byte, accepts and answers with free delays and
-returns reads in any order across IDs. The L1s touch only the watched line.
-Its set is free but fixed for a run, and its tag is a constant of the
-harness (0x965a3c). The block compares tags only for equality, so one tag
-stands for every other, and a constant tag takes the address bits out of
-every queue the solver has to follow. The tag is not zero, so it never
-matches an entry that reset or initialisation left behind. The walk below
-keeps the whole address random.
+from that line's state, stores, drops clean lines silently, answers snoops
+after a free delay with any legal end state, and stalls its ready signals.
+It has one transaction and one snoop of its own in flight at a time. The
+memory keeps only the watched byte, accepts and answers with free delays
+and returns reads in any order across IDs.
+
+Three lines in a set of two ways is the point of the harness. A third line
+can only come in by evicting one of the others, so victim choice, way
+reservation, back-invalidation of L1 copies and victim write-backs all
+happen inside the proofs. The set is free but fixed for a run. The tags
+are constants of the harness: the watched line has 0x965a3c and the other
+two flip its top two bits (0xd65a3c and 0x165a3c). The block compares tags
+only for equality, so three tags stand for any three, and constant tags take
+the address bits out of every queue the solver has to follow. No tag is
+zero, so none matches an entry that reset or initialisation left behind.
+The walk below keeps the set and the first tag random. Only the watched line
+carries a numbered value. The other two carry zero data, and we follow
+their coherence state only.
 
 We number the values of the watched byte. Every store and every
 WriteNoSnoop takes the next number, so a value read anywhere names the write
 that made it. For example, if memory starts with 0x40, the first store writes
 0x41, and a later memory write of 0x41 while memory already holds 0x41 is a
-duplicate. Bytes other than the watched one are always zero, and the
+duplicate. The numbers are 8 bits wide, so this holds while fewer than 256
+writes separate two memory writes of the line. No bounded run is deep
+enough to break that, and how close the walks come has not been measured.
+Bytes other than the watched one are always zero, and the
 watched byte is a constant of the harness (byte 39, in beat 2), which lets
 the solver fold the other 63 byte lanes away. The design handles every lane
 the same way apart from the beat order. The data arrays
@@ -725,17 +738,17 @@ before it is read.
    * - Property
      - Statement
    * - Single writer
-     - While one L1 holds the line UniqueClean or UniqueDirty, the other
-       holds it Invalid.
+     - While one L1 holds a line UniqueClean or UniqueDirty, the other
+       holds it Invalid. Checked for each of the three lines.
    * - Inclusion
-     - An L1 that holds the line finds it valid in the L2 tag array with its
+     - An L1 that holds a line finds it valid in the L2 tag array with its
        own holder bit set. The tag array is read through a hierarchical
        reference, and the victim of an eviction keeps its entry until the
-       eviction ends, so no exception is needed.
+       eviction ends, so no exception is needed. Checked for each line.
    * - Data
-     - Every held copy and every read beat carrying the watched byte has the
-       last written value. While a WriteNoSnoop of the line is outstanding,
-       its new value is accepted too.
+     - Every held copy of the watched line and every read beat carrying the
+       watched byte has the last written value. While a WriteNoSnoop of the
+       line is outstanding, its new value is accepted too.
    * - Memory writes
      - A memory write of the line carries a value newer than memory holds and
        no newer than the last one handed out, so a value is never written
@@ -748,23 +761,110 @@ before it is read.
      - Every accepted request gets its last beat within the bound in the
        Performance limits of the interface specification.
 
+An unbounded proof needs more than the properties, because a solver that
+starts from an arbitrary state finds states that reset never reaches. The
+invariants below rule such states out. Each is a named assertion, checked
+by every task and by the walk, so a bounded run or a walk that breaks one
+is a finding just as a broken property is. Those that speak of the L1
+models or of the harness lines live in the harness, and those that hold in
+any system are in the bound checker ``fl2_coherence_sva``, where every
+top-level test checks them too.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 18 56
+
+   * - Invariant
+     - Where
+     - Statement
+   * - ``inv_unique_owner``
+     - harness
+     - An L1 copy in UniqueClean or UniqueDirty is the only holder in its
+       L2 entry and the owner.
+   * - ``inv_dirty_owner``
+     - harness
+     - An L1 copy in SharedDirty or UniqueDirty belongs to the entry's
+       owner.
+   * - ``inv_l1_gave_up``
+     - harness
+     - An L1 with a WriteBack or Evict of a line in flight holds no copy
+       of it.
+   * - ``inv_golden_issued``
+     - harness
+     - The last written value is the last number handed out, or the one
+       before it while a WriteNoSnoop of the line is outstanding.
+   * - ``inv_l2_current``
+     - harness
+     - With no dirty L1 copy, no L1 write and no MSHR or write-back entry
+       on the watched line, its L2 copy holds the last written value.
+   * - ``inv_dir_tag_known``, ``inv_dir_other_sets``
+     - harness
+     - Valid ways of the harness set hold harness lines, and the other sets
+       stay empty.
+   * - ``inv_mshr_line_known``, ``inv_mshr_victim_known``,
+       ``inv_wb_line_known``
+     - harness
+     - A busy MSHR, its victim and a valid write-back entry hold harness
+       lines.
+   * - ``inv_l1_*`` in ``fl2_fv_l1``
+     - harness
+     - The L1 model keeps legal states, ops, counts and channel steps.
+   * - ``inv_slot_legal``, ``inv_slot_read``, ``inv_slot_count``,
+       ``inv_rack_count``
+     - harness
+     - An ingress read slot is busy exactly while its L1 has a read past
+       the AR, for that read's line and request, and the RACK queue counts
+       the slots waiting for RACK.
+   * - ``inv_slot_holder``, ``inv_slot_unique``
+     - harness
+     - A read response of any harness line that waits in or leaves a slot
+       has its grant in the L2 entry: the core is a holder, and the sole
+       owner for a unique grant.
+   * - ``sva_unique_owner``
+     - bound checker
+     - A core that may hold the watched line unique, as followed from the
+       ports, is the only holder and the owner in its L2 entry.
+   * - ``sva_dir_owner_holds``
+     - bound checker
+     - The owner of a valid entry in the watched set is one of its holders.
+   * - ``sva_dir_tag_once``
+     - bound checker
+     - No two valid ways of the watched set hold the same line.
+   * - ``sva_mshr_line_once``
+     - bound checker
+     - No two busy MSHRs of a bank hold the same line.
+   * - ``sva_mshr_victim_other``
+     - bound checker
+     - An MSHR never evicts its own line.
+   * - ``sva_slot_holder``, ``sva_slot_unique``
+     - bound checker
+     - As ``inv_slot_holder`` and ``inv_slot_unique``, for the watched line.
+
 The environment rules are ``assume`` statements next to the counters they
 use, each with the ACE or AXI rule it states. Two of them narrow the
 environment on purpose. Only one new value is handed out per cycle, and no
 L1 stores or sends another WriteNoSnoop while a WriteNoSnoop of the line is
 outstanding, because the bank alone decides where such a write falls among
 the others and the harness could not name the last value otherwise. The L1s
-never send MakeInvalid, because it discards the last written value.
+never send MakeInvalid, because it discards the last written value. Only a
+WriteNoSnoop of the watched line counts here, and the lines of the other two
+carry no values. The bounds on how long an L1 and the memory may take are
+the assumptions of the progress bound (Performance limits in the interface
+specification). An L1 takes one snoop at a time, so its wait for ACREADY is
+counted only once the data of its previous snoop has gone.
 
 SymbiYosys turns the harness into an and-inverter graph, and ABC
 simplifies it before the bounded search. ``dc2`` rewrites the logic, and
 ``&scorr`` proves by induction which registers are constant or equal to
 others and merges them. This removes the byte lanes that always hold zero
-and takes the graph from about 21,000 registers to about 8,500.
-``bmc3 -c`` then unrolls the result with the CaDiCaL solver. On the same
-graph, cycle 24 took CaDiCaL 48 seconds and ABC's default solver 264. A
-bounded run at depth N shows that no property fails in the first N cycles
-after reset, for every choice of the L1s and the memory.
+and takes the graph from about 17,900 registers to about 7,400.
+``bmc3 -c`` then unrolls the result with the CaDiCaL solver. A bounded run
+at depth N shows that no property and no invariant fails in the first N
+cycles after reset, for every choice of the L1s and the memory. The ``ci``
+task is such a run at 20 cycles, sized to finish within about ten minutes
+(``make formal-ci``, with its measured times in the README), and ``bmc``
+runs 30 cycles. Most of the ``ci`` time goes into building the graph, which
+does not depend on the depth.
 
 The first read of the watched byte returns about 30 cycles after reset,
 because a miss passes the ingress, the bank pipeline, the AXI master and a
@@ -780,30 +880,45 @@ reduced graph no longer matches the design's registers.
 ``reach_handover`` keeps ``&scorr`` to get deep enough and writes no
 trace, only the step that ABC reports.
 
-A run from reset says nothing about states deeper than its bound, so the
-task ``bmc_walk`` starts the same bounded search from a state that the walk
-below reached. ``make formal-walk-state`` runs the walk on the formal build
-with the fixed tag for 2,000 cycles and then goes on until the line is
-contended, that is until one core holds it dirty while the other waits on a
-request. With seed 1 this happens at cycle 2,138, with core 1 holding the
-line UniqueDirty and core 0 waiting on its own request. The walk writes its
-choices as a Yosys witness. The task flattens the design, replays the
-witness with ``sim -w`` and keeps the state at its end as the initial state
-of the proof, so the replay checks every assertion on the way as well. The
-task runs ``async2sync`` before the replay because ``sim`` cannot run
-clocked assertion cells, and sby would run it anyway. A pass says that no
-property fails within the depth after that one state, for every choice of
-the L1s and the memory. It says nothing about other deep states. A pass
-from a state that breaks an assumption would be empty, so ``reach_walk``
-asks for a read beat at core 0 from the same state and must find one. In
-that state core 0 has just sent a ReadShared. The replay also reaches every
-cover statement of the harness, with the same 9 memory writes of the line
-as the Verilator walk.
+An eviction from reset needs two lines filled before a third misses, and a
+read of the evicted line needs yet another fill, which puts a
+back-invalidation followed by a read of the line some 70 cycles or more
+after reset, out of reach of a bounded run from reset. The walk-state
+tasks therefore start from a state that the walk below reached. ``make
+formal-walk-state`` runs the walk on the formal build with the fixed tags
+until an MSHR first starts to evict the watched line while an L1 still
+holds it. With seed 1 this happens at cycle 111, with core 1 holding the
+line UniqueDirty after four stores, so the eviction has to take the dirty
+data back from the L1 and write it to memory. No back-invalidation of the
+line has happened yet, so the one that ``reach_refill`` finds is its own. The walk writes its choices as a
+Yosys witness. The task flattens the design, replays the witness with
+``sim -w`` and keeps the state at its end as the initial state of the
+proof, so the replay checks every assertion on the way as well. The task
+runs ``async2sync`` before the replay because ``sim`` cannot run clocked
+assertion cells, and sby would run it anyway. ``bmc_walk`` runs the bounded
+search from that state, and ``reach_refill`` must find a back-invalidation
+of the watched line at a core that holds it, followed by a read beat of
+the line, within its depth. A witness of it shows that the state breaks no
+assumption and that a bounded run of that depth covers the eviction and
+the refill. The refill is the long part. The back-invalidation comes a few
+cycles after the state, but the read of the line has to wait for the
+victim's write-back and then miss and evict again, and random walks
+continued from the state reach it 48 to 51 cycles later. A pass of
+``bmc_walk`` says that nothing fails within its depth after that one state.
+It says nothing about other deep states.
 
-Bounded runs cannot reach the 128-cycle progress bound, so progress is not
-proved. The unbounded attempts (``make formal-unbounded``) run ABC's PDR on
-single writer alone and on inclusion alone. Neither has closed, and the
-README lists how far they got.
+The unbounded tasks run k-induction with smtbmc and yices at k = 8, with
+the invariants above as assertions. ``prove`` takes single writer,
+inclusion and every invariant but the data one, ``prove_data`` adds the
+data and memory properties, and ``progress`` takes the progress bound with
+the same invariants. None of them closes yet. Each induction step finds a
+state that reset never reaches inside a unit the invariants do not cover
+yet, as listed with the results in the README, so a complete proof needs
+invariants over every queue between the L1s and the directory, not only
+over the directory, the MSHRs and the write-back entries. Until then the
+bounded tasks and the walk are what holds, and progress is checked only by
+the walk, because a bounded run from reset stops far short of 128 cycles
+after a request.
 
 The walk drives the harness at random in Verilator
 (``dv/formal/fl2_fv_walk.sv``). It makes the same choices as the free
@@ -820,8 +935,13 @@ the ACE ports alone in ``fl2_coherence_sva``, bound into ``fl2_top``. It
 watches the line of the first request after reset and follows the most
 each core may hold. A read response grants Shared or Unique at its first
 beat, and a snoop answer, a WriteBack, an Evict or a request that an L1 may
-only send from Invalid takes it away. The L2 tag rows of every set are
-mirrored from the tag RAM write ports. The checker runs in every top-level
+only send from Invalid (ReadShared among them) takes it away. The L2 tag
+rows of every set are mirrored from the tag RAM write ports. Next to these
+rules the checker holds the invariants of the table above that need no L1
+model: the entry rules of the watched set, the MSHR rules of every bank,
+and ``sva_slot_holder`` and ``sva_slot_unique``, which say that a read
+response of the watched line that waits in or leaves an ingress read slot
+has its grant in the L2 entry already. The checker runs in every top-level
 test, and in the proofs and the walk next to the harness properties. Its
 progress rule only asks for a completion at least every 4,000 cycles while
 requests are outstanding, which leaves room for the tests that hold memory

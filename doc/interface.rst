@@ -2025,11 +2025,13 @@ The test signals it measures are ``ace_rvalid`` with ``ace_rready`` held high.
        retirement
      - At most 15% lower
    * - Progress, formal build
-     - Two cores on one line with full-line INCR requests of every
-       supported type but MakeInvalid. Memory accepts AR, AW and W and
-       starts a read or a B within 3 cycles of being able to. Each L1
-       raises RREADY, BREADY and ACREADY, gives its CR and its RACK or WACK
-       within 3 cycles.
+     - Two cores, each with one request at a time, on three lines of one
+       set with full-line INCR requests of every supported type but
+       MakeInvalid. Memory accepts AR, AW and W and starts a read or a B
+       within 3 cycles of being able to. Each L1 raises RREADY and BREADY
+       and gives its CR and its RACK or WACK within 3 cycles. It takes one
+       snoop at a time and raises ACREADY within 3 cycles once the data of
+       its previous snoop has gone.
      - Last beat of every accepted request (R with RLAST, or B) within 128
        cycles of its AR or AW handshake
 

@@ -476,6 +476,13 @@ first cycle after reset. The performance limits of the specification are
 measured by ``test_hit_latency``, ``test_hit_bandwidth``,
 ``test_commit_stall``, ``test_retire_traffic`` and ``test_stream_miss``,
 whose figures are in the README. These have no cover points of their own.
+The progress limit of the formal build is checked in simulation by the walk
+of the proof harness (``make formal-walk``), whose ``progress`` assertion
+fails any request of either L1 that goes 128 cycles without its last beat,
+under the same environment bounds as the proofs. The top-level tests only
+ask, through ``sva_progress`` in ``fl2_coherence_sva``, for a completion at
+least every 4,000 cycles while a core has requests outstanding, because
+some of them hold memory reads for 1,500 cycles on purpose.
 
 Coverage
 --------

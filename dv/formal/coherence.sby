@@ -21,7 +21,7 @@ reach_handover: vcd off
 bmc_walk: mode bmc
 bmc_walk: depth 24
 reach_refill: mode bmc
-reach_refill: depth 40
+reach_refill: depth 56
 reach_refill: expect fail
 reach_refill: vcd off
 induction: mode prove

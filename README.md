@@ -33,7 +33,7 @@ L1 copies, and every array is protected by SECDED.
 | banks | 4 | 2 |
 | MSHRs per bank | 16 | 8 |
 
-A formal build (one bank, two cores, four sets, four ways) elaborates from the same RTL.
+A formal build (one bank, two cores, four sets, two ways) elaborates from the same RTL.
 The build is selected by the file list: `rtl/fl2_large.f`, `rtl/fl2_small.f` or
 `rtl/fl2_formal.f`.
 
@@ -100,7 +100,8 @@ make -k -j4 --output-sync=target lint elab test mutants
 | `make coverage` | line and branch coverage of `rtl/` and the cover points of `doc/test_plan.rst`, over every top-level test on the large and small builds and the bank unit tests; fails under 90% or on a cover point that is missed (not in CI, see Coverage below) |
 | `make synth` | full-size synthesis of the large build and slow-corner timing (not in CI, 19 minutes on an otherwise quiet 8-core machine) |
 | `make model` | the Murphi models of the protocol and the bank pipeline (not in CI, needs the Debian package rumur) |
-| `make formal` | the random walk of the proof harness, a bounded proof of the coherence invariants on the formal build and two reach witnesses (not in CI, about 95 minutes on a shared machine from the task times below, see Formal proofs) |
+| `make formal` | the random walk of the proof harness and every SymbiYosys task on the formal build: the CI task, a deeper bounded proof, a bounded proof and a back-invalidation reach from a walk state, two reach witnesses from reset and the k-induction tasks, which do not close yet (not in CI, about three hours on a shared machine from the task times below, not counting `reach_refill` at its new depth, see Formal proofs) |
+| `make formal-ci` | the `ci` task alone, a 20-cycle bounded proof of the coherence properties and invariants on the formal build, which fails unless sby returns 0 (8 minutes at a load of 10 on 8 cores, see Formal proofs) |
 
 `.ci/run` took 50 minutes on an 8-core machine with no other jobs running, with most of
 the time in the mutants and the top-level tests. The tools are Verilator 5.052, slang, Yosys with its slang
@@ -192,45 +193,73 @@ lists on request 90 pass in `make test`.
 ## Formal proofs
 
 `make formal` runs `make formal-walk`, which drives the proof harness at random in
-Verilator, and then the SymbiYosys tasks of `dv/formal/coherence.sby` on the formal build,
-one at a time. A task passes only when sby ends it with return code 0, that is PASS for
-`bmc` and a counterexample (FAIL, as the task expects) for the reach tasks. Any other
-status, a missing one included, fails the target. The harness, its assumptions and the
-ABC reduction are described in `doc/architecture.rst` (Formal proofs). Every property
-below is checked by `bmc`, and the bound checker `fl2_coherence_sva` is checked with them.
+Verilator, `make formal-walk-state`, and then every SymbiYosys task of
+`dv/formal/coherence.sby` on the formal build, one at a time. A task passes only when sby
+ends it with return code 0, that is PASS for the bounded and induction tasks and a
+counterexample (FAIL, as the task expects) for the reach tasks. Any other status, a
+missing one included, fails the target, so `make formal` fails today on the three
+induction tasks (see the known issues). `make formal-ci` runs the `ci` task alone and
+fails unless sby returns 0. The harness, the invariants, the assumptions and the ABC
+reduction are described in `doc/architecture.rst` (Formal proofs).
 
-| task | engine | depth | result | run time | RTL, harness and checker |
+Each L1 of the harness uses three lines of one set, and the formal build has two ways, so
+evictions, back-invalidations and victim write-backs happen inside every task. Every
+harness property, every invariant and the bound checker `fl2_coherence_sva` are checked
+together by each task.
+
+| task | engine | depth | result | run time | commit |
 |---|---|---|---|---|---|
-| `bmc` | ABC `dc2`, `&scorr`, `bmc3 -c` (CaDiCaL), bounded | 36 cycles (steps 0 to 35) | pass | 60 minutes, of which the model build took 5 and step 35 took 15 | main `f4405b4` |
-| `reach_read` | ABC `dc2`, `bmc3 -c`, expects a counterexample | up to 48 cycles | reached: a read beat of the watched byte at core 0 in step 30, with its trace | 8 minutes | main `f4405b4` (the task removes the checker's assertions) |
-| `reach_handover` | ABC `dc2`, `&scorr`, `bmc3 -c`, expects a counterexample, no trace | up to 48 cycles | reached: a read beat at core 1 after a write by core 0, in step 32 | 10 minutes | main `f4405b4` |
-| `bmc_walk` | as `bmc`, from the state at cycle 2,138 of walk seed 1 (`make formal-walk-state`) | 24 cycles after that state (steps 0 to 23) | pass, but see `reach_walk` | 7 minutes, of which ABC took 42 seconds and step 23 took 16 | RTL and checker of main `f4405b4`, harness as in `e072268` |
-| `reach_walk` | as `reach_handover`, from the same state, expects a read beat at core 0 | up to 24 cycles | not run: the first attempt stopped on a script error and the second was stopped for time before its model was built | | |
-| `formal-walk` | Verilator, 20 seeds of 20,000 cycles | | pass on every seed, longest request 78 cycles | 1 minute with the build | main `f4405b4`, and again with the witness output of `e072268` |
-| `pdr_single_writer` (`make formal-unbounded`) | ABC `&scorr`, `pdr`, unbounded | | timeout, no result: PDR had about nine frames open after 11 minutes, past the model build | 15 minutes (the task's limit) | RTL of `55c540d`, harness and checker as in `415df78` |
-| `pdr_inclusion` (`make formal-unbounded`) | ABC `&scorr`, `pdr`, unbounded | | timeout, no result: PDR had about nine frames open after 10 minutes, past the model build | 15 minutes (the task's limit) | RTL of main `c4098a0`, harness and checker as in `415df78` |
+| `ci` (`make formal-ci`) | ABC `dc2`, `&scorr`, `bmc3 -c` (CaDiCaL), bounded | 20 cycles (steps 0 to 19) | pass | 8 minutes 19 seconds with `make formal-ci` at a load of 10 to 11 on 8 cores (model build 5.6 minutes, ABC 2.7) | `4856ee2` |
+| `bmc` | as `ci` | 30 cycles (steps 0 to 29) | pass | 28 minutes at a load of 13 to 17, 17 minutes of process time, step 29 took 3.5 minutes | `696e90f` |
+| `bmc_walk` | as `ci`, from the state at cycle 111 of walk seed 1 (`make formal-walk-state`) | 24 cycles after that state (steps 0 to 23) | pass | 15 minutes at a load of 11 to 14, of which the model build and the replay took 7 | `4856ee2` |
+| `reach_refill` | as `ci`, from the same state, expects a counterexample, no trace | up to 56 cycles | not reached: run at a depth of 40, it found no back-invalidation of the watched line followed by a read of it. Random walks continued from the same state reach such a read 48 to 51 cycles after it, so the depth is now 56, which has not been run | 49 minutes at a load of 9 to 12 for the depth of 40, step 39 took 6 | `4856ee2` |
+| `reach_read` | ABC `dc2`, `bmc3 -c`, expects a counterexample | up to 48 cycles | reached: a read beat of the watched byte at core 0 in step 30, with its trace | 12 minutes at a load of about 10 | `4856ee2` |
+| `reach_handover` | as `ci`, expects a counterexample, no trace | up to 48 cycles | reached: a read beat at core 1 after a write by core 0, in step 32 | 10 minutes at a load of about 9 | `4856ee2` |
+| `prove` | smtbmc with yices, k-induction, k = 8 | unbounded | open after two attempts, see below | about 6 minutes an attempt | attempt 1 on an uncommitted state with two MSHRs, attempt 2 on `d772caa` before its L1 op and RACK queue invariants |
+| `prove_data` | as `prove` | unbounded | open after two attempts, see below | about 5 minutes an attempt | `d772caa`, then `4856ee2` |
+| `progress` | as `prove` | unbounded | open after two attempts, see below | about 6 minutes an attempt | `d772caa`, then `4856ee2` |
+| `formal-walk` | Verilator, 20 seeds of 20,000 cycles | | pass on every seed, 44 to 72 back-invalidations of the watched line a seed, longest request 82 cycles | 2 minutes with the build | `4856ee2` |
 
-The tasks were run one at a time with the sby command of the target, on a machine shared
-with other builds at a load of 12 to 37 on 8 cores, so the times are longer than on an idle
-machine. On the RTL of `55c540d` and a less loaded machine, `bmc` took 30 minutes. `make
-formal` as a whole has not been run. The PDR tasks were not rerun on the current RTL,
-because the bounded tasks took the solver time there was.
+The induction attempts ran the induction step alone (`smtbmc --induction`), because the
+bounded tasks already cover the base case to a greater depth. Each attempt stopped at the
+first assertion that the induction step could break, from a state that reset never
+reaches:
+
+| task | attempt | invariants | broken in the induction step | unreachable part of the start state |
+|---|---|---|---|---|
+| `prove` | 1, k = 4 | directory, MSHR, write-back entry and L1 state invariants | `inv_unique_owner` (core 1, third line) | an ingress read slot of core 1 in an unused state encoding next to one sending a unique response for a line outside the harness, while the L2 entry lists both cores |
+| `prove` | 2, k = 8 | as 1, with the L1 model and ingress read slot invariants | `inv_slot_read`, `inv_slot_count` (core 0) | an L1 op outside the op encodings and an ingress RACK queue counting three slots of two |
+| `prove_data` | 1, k = 8 | as `prove` attempt 2 | `memory_newer` | a last written value that is not the last number handed out, with two memory writes of the line queued |
+| `prove_data` | 2, k = 8 | as 1, with L1 op and RACK queue invariants and `inv_golden_issued` | `inv_mshr_line_known` | a request for a line outside the harness inside the ingress or the bank pipeline, which reaches an MSHR within the eight steps |
+| `progress` | 1, k = 8 | as `prove_data` attempt 1, with the data properties | `memory_newer` | as `prove_data` attempt 1 |
+| `progress` | 2, k = 8 | as `prove_data` attempt 2, without the data properties | `inv_mshr_line_known`, `inv_mshr_victim_known` | as `prove_data` attempt 2 |
+
+Apart from `memory_newer` in the first data attempt, which broke only because the value
+bookkeeping of the harness was unconstrained, every attempt broke an invariant before a
+property. What they show is that an induction proof of this block needs invariants over every queue between the L1
+ports and the directory (the ingress dispatch and write buffers, the bank pipeline, the
+snoop port and the snoop engine), not only over the directory, the MSHRs and the
+write-back entries. The deepest bounded proofs that finish are `bmc` (30 cycles from
+reset) and `bmc_walk`.
+
+The tasks were run one at a time, with at most two solver processes of this work at once,
+on a machine shared with other builds at a load of 11 to 22 on 8 cores, so the times are
+longer than on an idle machine. `make formal` as a whole has not been run.
 
 | property | harness assertion | bound checker | `bmc` | `bmc_walk` | walk |
 |---|---|---|---|---|---|
-| single writer | `single_writer` | `sva_single_writer` | pass, steps 0 to 35 | pass, steps 0 to 23 after the walk state | pass |
-| inclusion | `inclusion` | `sva_inclusion` | pass, steps 0 to 35 | pass, steps 0 to 23 after the walk state | pass |
-| data held and read | `data_held`, `data_read` | none | pass, steps 0 to 35 | pass, steps 0 to 23 after the walk state | pass |
-| memory written only with a newer value | `memory_newer` | none | pass, steps 0 to 35 | pass, steps 0 to 23 after the walk state | pass |
-| memory current when nothing is dirty | `memory_current` | none | pass, steps 0 to 35 | pass, steps 0 to 23 after the walk state | pass |
-| progress within 128 cycles | `progress` | `sva_progress` (4,000 cycles, simulation only) | not proved, the depth is below the bound | not proved, the depth is below the bound | pass, longest request 78 cycles |
+| single writer, each of the three lines | `single_writer` | `sva_single_writer` | pass, steps 0 to 29 | pass, steps 0 to 23 after the walk state | pass |
+| inclusion, each of the three lines | `inclusion` | `sva_inclusion` | pass, steps 0 to 29 | pass, steps 0 to 23 after the walk state | pass |
+| data held and read | `data_held`, `data_read` | none | pass, steps 0 to 29 | pass, steps 0 to 23 after the walk state | pass |
+| memory written only with a newer value | `memory_newer` | none | pass, steps 0 to 29 | pass, steps 0 to 23 after the walk state | pass |
+| memory current when nothing is dirty | `memory_current` | none | pass, steps 0 to 29 | pass, steps 0 to 23 after the walk state | pass |
+| invariants (table in `doc/architecture.rst`) | `inv_*` | `sva_unique_owner`, `sva_dir_*`, `sva_mshr_*`, `sva_slot_*` | pass, steps 0 to 29 (`inv_golden_issued`, added later, steps 0 to 19 in `ci`) | pass, steps 0 to 23 after the walk state | pass |
+| progress within 128 cycles | `progress` | `sva_progress` (4,000 cycles, simulation only) | not proved, the depth is below the bound | not proved, the depth is below the bound | pass, longest request 82 cycles |
 
-The bounded run from reset therefore covers the first read of the watched byte and a first
-handover between the cores, because both reach tasks find their events within its 36 steps.
-Which other events fall within 36 steps (a memory write of the line, for
-example) has not been measured. The earlier tasks, `prove` (smtbmc with yices) and `deep`
-(ABC `bmc3` on the full graph), reached step 21 in 70 minutes and frame 22 in 20 minutes
-and were replaced.
+The bound checker's invariants also ran in `make -C dv test BUILDS=small` on the use
+case 1, random, first-cycle, walker, maintenance, retirement and reset tests, where every
+test passed but the listed known issue `test_retire_write_priority`. The large build's
+tests were not rerun with them.
 
 ## Known issues
 
@@ -247,10 +276,13 @@ but do not fail it. The other known issues are:
 | wake-up of a miss waiting for a way | such a miss is woken by any release in its set, except while its port has another request waiting on the same MSHR for that MSHR's line (a line waiter, a merged reader or a WriteNoSnoop being prepared); it then waits for that MSHR to end, which can be a whole memory read longer (found by the bank unit random tests) |
 | order of a CR against a later write of the same core | the ingress holds a write back until the bank has taken every CR its core gave up to the write's AW, and the ingress checker asserts the rule (`cr_before_write`) in every test. Because the banks take every CR in the cycle after its handshake, no top-level test makes a write wait longer than one cycle for a CR, so only the ingress unit test (`CR order`, with the bank model holding the CR) exercises a long wait |
 | `test_commit_stall` on the large build | its reads complete up to 888 cycles later with commits than without, but that is not a stall. Hits and misses are the same in both runs. The workload asks 1.2 memory R beats per cycle, more than the channel carries, so reads queue in the memory model, which answers the due reads in random order, and one ID per core makes every read wait for the older ones. The first difference is one memory AR issued a cycle later, after which the order of every later memory response changes. `test_commit_stall_same_traffic` measures the stall itself |
-| depth of the formal proofs | `bmc` proves the properties for the first 36 cycles after reset only. That holds the first read of the watched byte and a first handover between the cores but nothing longer. `bmc_walk` adds 24 cycles after one state of one walk, and its pass is not yet backed by `reach_walk`, which must find a read of the line from that state to show that the assumptions do not rule out every path from it. Single writer and inclusion have no unbounded proof, because PDR on each of them timed out at its 15-minute limit with about nine frames open, and no invariants that would make them inductive have been written. The cover statements of the harness are run by no task, because the smtbmc cover task never finished |
-| formal proofs and the current RTL | `bmc`, the reach tasks, `bmc_walk` and the walk ran on the RTL of main `f4405b4`, the PDR tasks on older RTL (see Formal proofs). None of them has run on the CR order hold and write-back AW priority changes merged after `f4405b4`. `make formal` is not part of CI and takes more than an hour on a shared machine, so an RTL change merged later is not covered until it is rerun |
-| progress bound of the formal build | 128 cycles in the Performance limits of the specification, not proved. A bounded run must go on for 128 cycles after a request to say anything, while `bmc` stops 36 cycles after reset, `bmc_walk` 24 cycles after its start state, and no unbounded engine has closed. Only the walk checks it (longest request 78 cycles) |
-| proof harness scope | the L1s use one line only, so evictions, back-invalidation, victim write-backs and way reservations are never exercised by the proofs or the walk; MakeInvalid is left out because it discards the last written value; no L1 writes the line while a WriteNoSnoop of it is outstanding; the watched byte is fixed at byte 39, the other bytes are zero and the data arrays start at zero; the proofs fix the tag of the watched line (0x965a3c) and leave only its set free, while the walk keeps the whole address random; APB is tied off and the memory never answers an error. `bmc_walk` starts from one state of one walk (seed 1), so its set and the starting memory value are those that walk drew |
+| unbounded proofs | single writer, inclusion, the data properties and nothing lost or duplicated have no unbounded proof. Two attempts at k-induction for each (see Formal proofs) ended in induction steps that start from states reset never reaches, in the ingress read slots, the L1 model encodings and the request path into the MSHRs, so invariants over every queue between the ports and the directory are still missing. The deepest bounded proofs are `bmc`, 30 cycles from reset, and `bmc_walk`, 24 cycles from one walk state. The cover statements of the harness are run by no task |
+| back-invalidation followed by a read | `reach_refill` has not yet shown one within a proof depth: at a depth of 40 from the walk state it found none, and the depth of 56 it now has, past the 48 to 51 cycles that random walks from the same state take, has not been run. `bmc_walk` covers the back-invalidation of a UniqueDirty copy and the start of its write-back (24 cycles) but not the refill. From reset, the bounded runs are too short for an eviction, because the first fill alone takes about 30 cycles (`reach_read`). The walk reaches 44 to 72 back-invalidations of the watched line a seed, and the data rules check every read after them |
+| formal proofs and the current RTL | the tasks ran on the RTL of this branch, which has no RTL change after main `d85127b` but the formal build parameters. `make formal` is not part of CI and takes more than an hour on a shared machine, so an RTL change merged later is covered only by `make formal-ci` until `make formal` is rerun |
+| progress bound of the formal build | 128 cycles in the Performance limits of the specification, not proved. A bounded run must go on for 128 cycles after a request to say anything, while `bmc` stops 30 cycles after reset, and both k-induction attempts broke on invariants before they reached the age counters. Only the walk checks the bound (longest request 82 cycles) |
+| proof harness scope | each L1 has one transaction and one snoop in flight and uses three lines of one set, with the watched byte in the first only; MakeInvalid is left out because it discards the last written value; no L1 writes the watched line while a WriteNoSnoop of it is outstanding; the watched byte is fixed at byte 39, the other bytes are zero and the data arrays start at zero; the proofs fix the tags (0x965a3c and its top two bits flipped by one and two) and leave only the set free, while the walk draws the set and the first tag; APB is tied off and the memory never answers an error. The walk-state tasks start from one state of one walk (seed 1, cycle 111) |
+| value numbering of the harness | the watched byte takes the next 8-bit number at every write, so the numbering wraps after 256 writes. An L1 that stores 256 times into a UniqueDirty copy and then writes it back would write memory's own value again, which `memory_newer` would report, so the data properties hold only within 256 writes between two memory writes of the line. No bounded run or walk reaches that, but an unbounded data proof needs another way to name the last value (found by reasoning, no test) |
+| `make formal-ci` run time | the 20-cycle `ci` task took 8 minutes 19 seconds at a load of 10 to 11 on 8 cores, but 16 minutes 40 seconds at a load of 16 to 18 in an earlier run with three invariants fewer, of which 8 minutes were process time. The model build (Yosys reading, mapping and writing the graph) takes two thirds of it and does not depend on the depth, so a busier machine than a load of about 10 takes the task past ten minutes |
 | bound checker in simulation | `fl2_coherence_sva` watches one line per run. `make test` runs every random and use case 1 entry twice, on the line of the first request and on that of request 90, and `make soak` picks the request from the seed (see Formal proofs in `doc/architecture.rst`). The directed tests watch the line of their first request only. Requests before the watch begins are not followed, so a core that already holds the line is not checked. Data and memory properties have no port-level version, because an L1 store is silent |
 | coverage run time | `make coverage` builds two testbenches with coverage counters and runs every top-level test on both, which took about 40 minutes for the large build alone on a shared machine, so it is not proposed for CI |
 | coverage figures | `make coverage` has not run end to end, and the large figures do not include `test_maint_double_dirty` (see Coverage) |
