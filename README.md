@@ -198,7 +198,8 @@ Verilator, `make formal-walk-state`, and then every SymbiYosys task of
 ends it with return code 0, that is PASS for the bounded and induction tasks and a
 counterexample (FAIL, as the task expects) for the reach tasks. Any other status, a
 missing one included, fails the target, so `make formal` fails today on the three
-induction tasks (see the known issues). `make formal-ci` runs the `ci` task alone and
+induction tasks, and `reach_refill` has not yet been run at its present depth (see the
+known issues). `make formal-ci` runs the `ci` task alone and
 fails unless sby returns 0. The harness, the invariants, the assumptions and the ABC
 reduction are described in `doc/architecture.rst` (Formal proofs).
 
