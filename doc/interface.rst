@@ -32,11 +32,11 @@ and ``FL2_CFG_FORMAL``.
    * - Capacity
      - 256 KiB
      - 128 KiB
-     - 1 KiB
+     - 512 B
    * - Ways (``NUM_WAYS``)
      - 16
      - 8
-     - 4
+     - 2
    * - Banks (``NUM_BANKS``)
      - 4
      - 2
@@ -56,7 +56,7 @@ and ``FL2_CFG_FORMAL``.
    * - Read slots per port (``READ_SLOTS``)
      - 8
      - 8
-     - 4
+     - 2
    * - Write buffer entries per port (``WRITE_BUFS``)
      - 4
      - 4
@@ -1134,7 +1134,7 @@ fields are, from the most significant bit:
      - [36:30]
      - ``TAG_CHECK_W``
 
-This gives code words of 34, 30 and 37 bits and rows of 544, 240 and 148
+This gives code words of 34, 30 and 37 bits and rows of 544, 240 and 74
 bits. The line address of a valid entry is ``{tag, set, bank}`` followed by
 six zero bits (the formal build has no bank field). In the large build each bank's tag array is 17
 RM_IHPSG13_2P_64x32 macros side by side, and bit ``b`` of a row is bit
@@ -1459,7 +1459,7 @@ register reads zero until it is built.
    * - 0x004
      - BUILD
      - RO
-     - 0x4010_4410 large, 0x8008_2208 small, 0x0404_1204 formal
+     - 0x4010_4410 large, 0x8008_2208 small, 0x0404_1202 formal
      - Built
      - Build parameters
    * - 0x008
@@ -2057,11 +2057,13 @@ The test signals it measures are ``ace_rvalid`` with ``ace_rready`` held high.
        retirement
      - At most 15% lower
    * - Progress, formal build
-     - Two cores on one line with full-line INCR requests of every
-       supported type but MakeInvalid. Memory accepts AR, AW and W and
-       starts a read or a B within 3 cycles of being able to. Each L1
-       raises RREADY, BREADY and ACREADY, gives its CR and its RACK or WACK
-       within 3 cycles.
+     - Two cores, each with one request at a time, on three lines of one
+       set with full-line INCR requests of every supported type but
+       MakeInvalid. Memory accepts AR, AW and W and starts a read or a B
+       within 3 cycles of being able to. Each L1 raises RREADY and BREADY
+       and gives its CR and its RACK or WACK within 3 cycles. It takes one
+       snoop at a time and raises ACREADY within 3 cycles once the data of
+       its previous snoop has gone.
      - Last beat of every accepted request (R with RLAST, or B) within 128
        cycles of its AR or AW handshake
 
