@@ -16,7 +16,7 @@ export TMPDIR := /tmp
 
 $(shell mkdir -p $(BUILD_DIR)/unit-logs)
 
-.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top soak model synth perf-latency perf-bandwidth perf-stream perf-commit perf-retire mutants coverage formal formal-walk formal-walk-state formal-unbounded help
+.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top soak model synth perf-latency perf-bandwidth perf-stream perf-commit perf-retire mutants coverage formal formal-walk formal-walk-state formal-unbounded pnr gl-test gl-reset help
 
 all: lint elab test
 
@@ -38,6 +38,10 @@ help:
 	@echo "make formal-walk-state the walk that leaves the start state of the bmc_walk task"
 	@echo "make formal-unbounded PDR attempts at single writer and inclusion (do not close yet)"
 	@echo "make synth  full-size synthesis of the large build and slow-corner timing (not part of CI)"
+	@echo "make pnr    OpenROAD layout of every unit run on IHP SG13G2, and their figures (not part of CI)"
+	@echo "make pnr-RUN  one layout run (axi, regs, port, bank)"
+	@echo "make gl-test  one top-level test on the netlist of make synth (not part of CI)"
+	@echo "make gl-reset reset of the netlist of make synth from X in Icarus (not part of CI)"
 
 lint: lint-verilator lint-slang
 
@@ -179,3 +183,81 @@ synth:
 	SYNTH_OUT=$(SYNTH_OUT) STD_LIB=$(STD_LIB) SRAM_LIB_DIR=$(SRAM_LIB_DIR) \
 	  sta -no_splash -exit syn/sta.tcl > $(SYNTH_OUT)/sta.log
 	python3 syn/report.py $(SYNTH_OUT) | tee $(SYNTH_OUT)/report.txt
+
+# Layout runs, one after another, each in its own folder with the flow's work tree
+PNR_DIR ?= $(abspath $(BUILD_DIR))/pnr
+PNR_RUNS ?= axi regs port bank
+PNR_CORES ?= 4
+
+pnr:
+	@failed=0; \
+	for run in $(PNR_RUNS); do \
+	  $(MAKE) --no-print-directory pnr-flow-$$run || failed=1; \
+	done; \
+	python3 syn/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_RUNS)) | tee $(PNR_DIR)/report.txt; \
+	exit $$failed
+
+$(addprefix pnr-,$(PNR_RUNS)): pnr-%: pnr-flow-%
+	python3 syn/pnr_report.py $(PNR_DIR)/$* | tee $(PNR_DIR)/$*/report.txt
+
+pnr-flow-%:
+	@mkdir -p $(PNR_DIR)/$*
+	@echo "layout $*: $(PNR_DIR)/$*/flow.log"
+	@start=$$(date +%s); status=0; \
+	/usr/bin/time -v -o $(PNR_DIR)/$*/time.txt \
+	  $(MAKE) --no-print-directory -C $(PNR_DIR)/$* -f $(FLOW_HOME)/Makefile \
+	    DESIGN_CONFIG=$(CURDIR)/syn/config.mk PNR_RUN=$* WORK_HOME=$(PNR_DIR)/$* \
+	    NUM_CORES=$(PNR_CORES) finish > $(PNR_DIR)/$*/flow.log 2>&1 || status=$$?; \
+	echo "wall $$(( $$(date +%s) - start )) commit $$(git describe --always --dirty)" \
+	  > $(PNR_DIR)/$*/run.txt; \
+	exit $$status
+
+# Gate-level runs of the netlist of make synth, which is never committed
+GL_DIR ?= $(abspath $(BUILD_DIR))/gl
+GL_NETLIST ?= $(SYNTH_OUT)/fl2_top.v
+GL_TEST ?= uc1_hot
+GL_SEED ?= 1
+GL_JOBS ?= 2
+STD_CELL_VERILOG := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
+SRAM_VERILOG := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
+GL_SRAM_MODELS := $(addprefix $(SRAM_VERILOG)/,RM_IHPSG13_2P_64x32_c2.v \
+  RM_IHPSG13_2P_core_behavioral_ideal.v RM_IHPSG13_1P_1024x64_c2_bm_bist.v \
+  RM_IHPSG13_1P_core_behavioral_bm_bist.v)
+GL_TB_FILES := -F dv/models/sram/sram.f -F dv/models/axi_mem/axi_mem.f -F dv/models/apb/apb.f \
+  dv/tb/fl2_tb_pkg.sv dv/tb/fl2_tb.sv +incdir+dv/tb +incdir+dv/tests/random \
+  +incdir+dv/tests/directed +incdir+dv/tests/ecc +incdir+dv/tests/reconfig
+
+.PHONY: gl-netlist
+gl-netlist:
+	@test -f $(GL_NETLIST) || { echo "gl: no netlist at $(GL_NETLIST), run make synth first"; exit 1; }
+	@mkdir -p $(GL_DIR)
+	python3 syn/gl_netlist.py $(GL_NETLIST) $(GL_DIR)/fl2_top.v
+
+# Icarus with the IHP cell and SRAM models, every flop and macro output starting X
+gl-reset: gl-netlist
+	@mkdir -p $(GL_DIR)/reset
+	iverilog -g2012 -gno-specify -s fl2_gl_reset_tb -o $(GL_DIR)/reset/sim \
+	  syn/fl2_gl_reset_tb.sv $(GL_DIR)/fl2_top.v $(STD_CELL_VERILOG)/sg13g2_stdcell.v \
+	  $(STD_CELL_VERILOG)/sg13g2_udp.v $(GL_SRAM_MODELS) > $(GL_DIR)/reset/build.log 2>&1 || \
+	  { grep -v 'sorry: ifnone' $(GL_DIR)/reset/build.log | tail -20; exit 1; }
+	vvp -n $(GL_DIR)/reset/sim > $(GL_DIR)/reset/run.log 2>&1 || true
+	@tail -25 $(GL_DIR)/reset/run.log
+	@grep -q '^gl-reset: PASS' $(GL_DIR)/reset/run.log
+
+# Verilator cannot run the sequential primitives of the IHP cell models, so the cells are
+# written out from their Liberty functions. The SRAM macros use the testbench's own models.
+gl-test: gl-netlist
+	@mkdir -p $(GL_DIR)/test
+	yosys -q -p "read_liberty -ignore_miss_func -ignore_miss_data_latch $(STD_LIB); \
+	  write_verilog -noattr $(GL_DIR)/test/cells.v" > $(GL_DIR)/test/cells.log 2>&1
+	verilator --main --exe --timing --assert --x-initial unique --x-assign unique \
+	  --timescale 1ns/1ps --top-module fl2_tb -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
+	  -j $(GL_JOBS) --output-groups 12 -Mdir $(GL_DIR)/test/obj -o Vfl2_tb \
+	  rtl/fl2_pkg.sv $(GL_DIR)/fl2_top.v $(GL_DIR)/test/cells.v $(GL_TB_FILES) \
+	  > $(GL_DIR)/test/build.log 2>&1 || { grep -m20 '%Error' $(GL_DIR)/test/build.log; exit 1; }
+	$(MAKE) --no-print-directory -C $(GL_DIR)/test/obj -f Vfl2_tb.mk -j $(GL_JOBS) \
+	  OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 >> $(GL_DIR)/test/build.log 2>&1
+	$(GL_DIR)/test/obj/Vfl2_tb +test=$(GL_TEST) +seed=$(GL_SEED) +verilator+seed+$(GL_SEED) \
+	  +verilator+rand+reset+2 > $(GL_DIR)/test/run.log 2>&1 || true
+	@tail -5 $(GL_DIR)/test/run.log
+	@grep -q '^RESULT test=$(GL_TEST) .* errors=0 PASS' $(GL_DIR)/test/run.log
