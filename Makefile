@@ -203,12 +203,12 @@ $(addprefix pnr-,$(PNR_RUNS)): pnr-%: pnr-flow-%
 pnr-flow-%:
 	@mkdir -p $(PNR_DIR)/$*
 	@echo "layout $*: $(PNR_DIR)/$*/flow.log"
-	@start=$$(date +%s); status=0; \
+	@start=$$(date +%s); status=0; commit=$$(git describe --always --dirty); \
 	/usr/bin/time -v -o $(PNR_DIR)/$*/time.txt \
 	  $(MAKE) --no-print-directory -C $(PNR_DIR)/$* -f $(FLOW_HOME)/Makefile \
 	    DESIGN_CONFIG=$(CURDIR)/syn/config.mk PNR_RUN=$* WORK_HOME=$(PNR_DIR)/$* \
 	    NUM_CORES=$(PNR_CORES) finish > $(PNR_DIR)/$*/flow.log 2>&1 || status=$$?; \
-	echo "wall $$(( $$(date +%s) - start )) commit $$(git describe --always --dirty)" \
+	echo "wall $$(( $$(date +%s) - start )) commit $$commit" \
 	  > $(PNR_DIR)/$*/run.txt; \
 	exit $$status
 

@@ -20,7 +20,7 @@ PNR_BUILD_axi := large
 PNR_BUILD_regs := large
 PNR_BUILD_port := large
 PNR_BUILD_array := large
-PNR_BUILD_bank := large
+
 
 # SRAM macros, read by every run and placed where a run has them
 SRAM_MACROS := RM_IHPSG13_2P_64x32_c2 RM_IHPSG13_1P_1024x64_c2_bm_bist
@@ -43,7 +43,7 @@ export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = 0.60
 
 CORE_UTILIZATION_axi := 40
-CORE_UTILIZATION_regs := 40
+CORE_UTILIZATION_regs := 30
 CORE_UTILIZATION_port := 40
 ifneq ($(CORE_UTILIZATION_$(PNR_RUN)),)
 export CORE_UTILIZATION = $(CORE_UTILIZATION_$(PNR_RUN))
