@@ -39,7 +39,7 @@ help:
 	@echo "make formal-unbounded PDR attempts at single writer and inclusion (do not close yet)"
 	@echo "make synth  full-size synthesis of the large build and slow-corner timing (not part of CI)"
 	@echo "make pnr    OpenROAD layout of every unit run on IHP SG13G2, and their figures (not part of CI)"
-	@echo "make pnr-RUN  one layout run (axi, regs, port, bank)"
+	@echo "make pnr-RUN  one layout run (axi, regs, array, or port, which is not in make pnr)"
 	@echo "make gl-test  one top-level test on the netlist of make synth (not part of CI)"
 	@echo "make gl-reset reset of the netlist of make synth from X in Icarus (not part of CI)"
 
@@ -186,7 +186,7 @@ synth:
 
 # Layout runs, one after another, each in its own folder with the flow's work tree
 PNR_DIR ?= $(abspath $(BUILD_DIR))/pnr
-PNR_RUNS ?= axi regs port bank
+PNR_RUNS ?= axi regs array
 PNR_CORES ?= 4
 
 pnr:
@@ -197,7 +197,7 @@ pnr:
 	python3 syn/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_RUNS)) | tee $(PNR_DIR)/report.txt; \
 	exit $$failed
 
-$(addprefix pnr-,$(PNR_RUNS)): pnr-%: pnr-flow-%
+pnr-axi pnr-regs pnr-array pnr-port: pnr-%: pnr-flow-%
 	python3 syn/pnr_report.py $(PNR_DIR)/$* | tee $(PNR_DIR)/$*/report.txt
 
 pnr-flow-%:
@@ -215,13 +215,18 @@ pnr-flow-%:
 # Gate-level runs of the netlist of make synth, which is never committed
 GL_DIR ?= $(abspath $(BUILD_DIR))/gl
 GL_NETLIST ?= $(SYNTH_OUT)/fl2_top.v
+GL_BUILD ?= large
 GL_TEST ?= uc1_hot
 GL_SEED ?= 1
 GL_JOBS ?= 2
+GL_DEFINE_small := FL2_CFG_SMALL
+GL_DEFINE := $(GL_DEFINE_$(GL_BUILD))
 STD_CELL_VERILOG := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 SRAM_VERILOG := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
+GL_SRAM_LIBS := $(wildcard $(SRAM_LIB_DIR)/RM_IHPSG13_*_typ_1p20V_25C.lib)
 GL_SRAM_MODELS := $(addprefix $(SRAM_VERILOG)/,RM_IHPSG13_2P_64x32_c2.v \
-  RM_IHPSG13_2P_core_behavioral_ideal.v RM_IHPSG13_1P_1024x64_c2_bm_bist.v \
+  RM_IHPSG13_2P_256x32_c2_bm_bist.v RM_IHPSG13_1P_1024x64_c2_bm_bist.v \
+  RM_IHPSG13_2P_core_behavioral_ideal.v RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v \
   RM_IHPSG13_1P_core_behavioral_bm_bist.v)
 GL_TB_FILES := -F dv/models/sram/sram.f -F dv/models/axi_mem/axi_mem.f -F dv/models/apb/apb.f \
   dv/tb/fl2_tb_pkg.sv dv/tb/fl2_tb.sv +incdir+dv/tb +incdir+dv/tests/random \
@@ -236,7 +241,7 @@ gl-netlist:
 # Icarus with the IHP cell and SRAM models, every flop and macro output starting X
 gl-reset: gl-netlist
 	@mkdir -p $(GL_DIR)/reset
-	iverilog -g2012 -gno-specify -s fl2_gl_reset_tb -o $(GL_DIR)/reset/sim \
+	iverilog -g2012 -gno-specify $(addprefix -D,$(GL_DEFINE)) -s fl2_gl_reset_tb -o $(GL_DIR)/reset/sim \
 	  syn/fl2_gl_reset_tb.sv $(GL_DIR)/fl2_top.v $(STD_CELL_VERILOG)/sg13g2_stdcell.v \
 	  $(STD_CELL_VERILOG)/sg13g2_udp.v $(GL_SRAM_MODELS) > $(GL_DIR)/reset/build.log 2>&1 || \
 	  { grep -v 'sorry: ifnone' $(GL_DIR)/reset/build.log | tail -20; exit 1; }
@@ -244,16 +249,21 @@ gl-reset: gl-netlist
 	@tail -25 $(GL_DIR)/reset/run.log
 	@grep -q '^gl-reset: PASS' $(GL_DIR)/reset/run.log
 
-# Verilator cannot run the sequential primitives of the IHP cell models, so the cells are
-# written out from their Liberty functions. The SRAM macros use the testbench's own models.
+# Verilator cannot run the sequential primitives of the IHP cell models, so Yosys flattens
+# the netlist with the cells read from their Liberty functions. The SRAM macros stay
+# instances and take the testbench's own models, and one flat module keeps Verilator's
+# memory within reach of a shared machine.
 gl-test: gl-netlist
 	@mkdir -p $(GL_DIR)/test
-	yosys -q -p "read_liberty -ignore_miss_func -ignore_miss_data_latch $(STD_LIB); \
-	  write_verilog -noattr $(GL_DIR)/test/cells.v" > $(GL_DIR)/test/cells.log 2>&1
+	yosys -q -l $(GL_DIR)/test/flatten.log -p "read_liberty -lib $(GL_SRAM_LIBS); \
+	  read_liberty -ignore_miss_func -ignore_miss_data_latch $(STD_LIB); \
+	  read_verilog $(GL_DIR)/fl2_top.v; hierarchy -top fl2_top; flatten; opt_clean; \
+	  write_verilog -noattr $(GL_DIR)/test/fl2_top_flat.v" > /dev/null
 	verilator --main --exe --timing --assert --x-initial unique --x-assign unique \
-	  --timescale 1ns/1ps --top-module fl2_tb -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
-	  -j $(GL_JOBS) --output-groups 12 -Mdir $(GL_DIR)/test/obj -o Vfl2_tb \
-	  rtl/fl2_pkg.sv $(GL_DIR)/fl2_top.v $(GL_DIR)/test/cells.v $(GL_TB_FILES) \
+	  --timescale 1ns/1ps --top-module fl2_tb -Wno-fatal -Wno-lint -Wno-style \
+	  $(addprefix +define+,$(GL_DEFINE)) -j $(GL_JOBS) --output-groups 12 \
+	  -Mdir $(GL_DIR)/test/obj -o Vfl2_tb \
+	  rtl/fl2_pkg.sv $(GL_DIR)/test/fl2_top_flat.v $(GL_TB_FILES) \
 	  > $(GL_DIR)/test/build.log 2>&1 || { grep -m20 '%Error' $(GL_DIR)/test/build.log; exit 1; }
 	$(MAKE) --no-print-directory -C $(GL_DIR)/test/obj -f Vfl2_tb.mk -j $(GL_JOBS) \
 	  OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 >> $(GL_DIR)/test/build.log 2>&1

@@ -12,15 +12,9 @@ export DESIGN_NAME = fl2_pnr_$(PNR_RUN)
 # Sources
 export VERILOG_FILES = $(SYN_DIR)/fl2_pnr_$(PNR_RUN).sv
 export SYNTH_HDL_FRONTEND = slang
-export SYNTH_SLANG_ARGS = -F $(REPO_DIR)/rtl/fl2_$(PNR_BUILD_$(PNR_RUN)).f
+export SYNTH_SLANG_ARGS = -F $(REPO_DIR)/rtl/fl2_large.f
 export SYNTH_ARGS = -noabc
 export SDC_FILE = $(SYN_DIR)/constraints.sdc
-
-PNR_BUILD_axi := large
-PNR_BUILD_regs := large
-PNR_BUILD_port := large
-PNR_BUILD_array := large
-
 
 # SRAM macros, read by every run and placed where a run has them
 SRAM_MACROS := RM_IHPSG13_2P_64x32_c2 RM_IHPSG13_1P_1024x64_c2_bm_bist
@@ -49,7 +43,8 @@ ifneq ($(CORE_UTILIZATION_$(PNR_RUN)),)
 export CORE_UTILIZATION = $(CORE_UTILIZATION_$(PNR_RUN))
 endif
 
-# Runs with macros get a fixed floorplan, with the macros in columns at the left
+# Runs with macros get a fixed floorplan, with the macros in columns from the lower left
+# corner and the pins on the top and right edges, away from them
 DIE_AREA_array := 0 0 2600 2040
 CORE_AREA_array := 20 20 2580 2020
 ifneq ($(DIE_AREA_$(PNR_RUN)),)
@@ -57,6 +52,7 @@ export DIE_AREA = $(DIE_AREA_$(PNR_RUN))
 export CORE_AREA = $(CORE_AREA_$(PNR_RUN))
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macro_place.tcl
 export MACRO_PLACE_HALO = 20 20
+export PLACE_PINS_ARGS = -exclude left:* -exclude bottom:*
 endif
 export PDN_TCL = $(SYN_DIR)/pdn.tcl
 

@@ -43,15 +43,20 @@ foreach net [$block getNets] {
 }
 puts $handle "nets $signal_nets routed $routed_nets"
 
-# Macros and standard cells
+# Macros and logic cells, leaving out fill and decap cells, which have supply pins only
 set macros 0
 set cells 0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
   if {[$master isBlock]} {
     incr macros
-  } elseif {[$master isCore] && ![$master isFiller]} {
-    incr cells
+    continue
+  }
+  foreach mterm [$master getMTerms] {
+    if {[$mterm getSigType] ni {POWER GROUND}} {
+      incr cells
+      break
+    }
   }
 }
 puts $handle "instances cells $cells macros $macros"

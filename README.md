@@ -99,6 +99,10 @@ make -k -j4 --output-sync=target lint elab test mutants
 | `make mutants` | proves the equivalent rows, then applies each of the 30 planted one-line RTL faults to a copy of the RTL and runs its test, which must fail unless the row is waived (see `dv/mutants/README.rst`) |
 | `make coverage` | line and branch coverage of `rtl/` and the cover points of `doc/test_plan.rst`, over every top-level test on the large and small builds and the bank unit tests; fails under 90% or on a cover point that is missed (not in CI, see Coverage below) |
 | `make synth` | full-size synthesis of the large build and slow-corner timing (not in CI, 19 minutes on an otherwise quiet 8-core machine) |
+| `make pnr` | OpenROAD layout of the AXI master, the register block and the arrays of one bank on IHP SG13G2 at 80 MHz, one run after another, and the table of their figures (not in CI, see Layout below and `syn/README.rst`) |
+| `make pnr-axi`, `make pnr-regs`, `make pnr-array`, `make pnr-port` | one layout run (`pnr-port` is not part of `make pnr`) |
+| `make gl-reset` | the netlist of `make synth` in Icarus with the IHP cell models, every flop starting X, through reset and the tag initialisation (not in CI) |
+| `make gl-test` | one top-level test on the netlist of `make synth` in Verilator (not in CI) |
 | `make model` | the Murphi models of the protocol and the bank pipeline (not in CI, needs the Debian package rumur) |
 | `make formal` | the random walk of the proof harness, a bounded proof of the coherence invariants on the formal build and two reach witnesses (not in CI, about 95 minutes on a shared machine from the task times below, see Formal proofs) |
 
