@@ -45,8 +45,8 @@ endif
 
 # Runs with macros get a fixed floorplan, with the macros in columns from the lower left
 # corner and the pins on the top and right edges, away from them
-DIE_AREA_array := 0 0 2600 2040
-CORE_AREA_array := 20 20 2580 2020
+DIE_AREA_array := 0 0 3000 2440
+CORE_AREA_array := 20 20 2980 2420
 ifneq ($(DIE_AREA_$(PNR_RUN)),)
 export DIE_AREA = $(DIE_AREA_$(PNR_RUN))
 export CORE_AREA = $(CORE_AREA_$(PNR_RUN))

@@ -225,8 +225,10 @@ module fl2_gl_reset_tb;
     apb_pprot = '0;
   end
 
-  // One sampled low level of rst_n resets the block, so reset is held for one edge only
+  // One sampled low level of rst_n resets the block, so reset is held for one edge only.
+  // +no_reset leaves rst_n high throughout, to show that the checks catch unknown outputs.
   initial begin
+    if ($test$plusargs("no_reset")) rst_n = 1'b1;
     @(posedge clk);
     #1 check_controls(0);
     rst_n = 1'b1;

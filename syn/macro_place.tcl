@@ -1,12 +1,14 @@
-# SRAM macros in columns from the lower left of the core, single-port data macros first
+# SRAM macros in columns from the lower left of the core, single-port data macros first.
+# Every signal pin of these macros is on its bottom edge, so each macro has a 70 um
+# channel below it for its pins to leave through.
 
 set block [ord::get_db_block]
 set core [$block getCoreArea]
 set dbu [$block getDbUnitsPerMicron]
 set site_w [expr {round(0.48 * $dbu)}]
 set row_h [expr {round(3.78 * $dbu)}]
-set column_gap [expr {round(60 * $dbu)}]
-set macro_gap [expr {round(12 * $dbu)}]
+set column_gap [expr {round(80 * $dbu)}]
+set macro_gap [expr {round(70 * $dbu)}]
 
 proc snap {value origin step} {
   return [expr {$origin + (($value - $origin + $step - 1) / $step) * $step}]

@@ -20,7 +20,7 @@ foreach inst [[ord::get_db_block] getInsts] {
 if {[llength $sram_masters] > 0} {
   define_pdn_grid -name {sram} -voltage_domains {CORE} -macro -cells $sram_masters \
     -halo {2.0 2.0 2.0 2.0}
-  add_pdn_stripe -grid {sram} -layer {Metal5} -width {2.2} -pitch {15.0} -offset {5.0}
+  add_pdn_stripe -grid {sram} -layer {Metal5} -width {2.2} -pitch {30.0} -offset {5.0}
   add_pdn_connect -grid {sram} -layers {Metal4 Metal5}
   add_pdn_connect -grid {sram} -layers {Metal5 TopMetal1}
 }
