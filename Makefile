@@ -40,7 +40,7 @@ help:
 	@echo "make synth  full-size synthesis of the large build and slow-corner timing (not part of CI)"
 	@echo "make pnr    OpenROAD layout of every unit run on IHP SG13G2, and their figures (not part of CI)"
 	@echo "make pnr-RUN  one layout run (axi, regs, array, or port, which is not in make pnr)"
-	@echo "make gl-test  one top-level test on the netlist of make synth (not part of CI)"
+	@echo "make gl-test  one top-level test on the netlist of make synth, GL_BUILD=small for a small-build netlist (not part of CI)"
 	@echo "make gl-reset reset of the netlist of make synth from X in Icarus (not part of CI)"
 
 lint: lint-verilator lint-slang
@@ -251,8 +251,8 @@ gl-reset: gl-netlist
 
 # Verilator cannot run the sequential primitives of the IHP cell models, so Yosys flattens
 # the netlist with the cells read from their Liberty functions. The SRAM macros stay
-# instances and take the testbench's own models, and one flat module keeps Verilator's
-# memory within reach of a shared machine.
+# instances and take the testbench's own models. The small build's netlist takes about
+# 9 GB in Verilator, and the large build's more than the shared machines have to spare.
 gl-test: gl-netlist
 	@mkdir -p $(GL_DIR)/test
 	yosys -q -l $(GL_DIR)/test/flatten.log -p "read_liberty -lib $(GL_SRAM_LIBS); \

@@ -102,7 +102,7 @@ make -k -j4 --output-sync=target lint elab test mutants
 | `make pnr` | OpenROAD layout of the AXI master, the register block and the arrays of one bank on IHP SG13G2 at 80 MHz, one run after another, and the table of their figures (not in CI, see Layout below and `syn/README.rst`) |
 | `make pnr-axi`, `make pnr-regs`, `make pnr-array`, `make pnr-port` | one layout run (`pnr-port` is not part of `make pnr`) |
 | `make gl-reset` | the netlist of `make synth` in Icarus with the IHP cell models, every flop starting X, through reset and the tag initialisation (not in CI) |
-| `make gl-test` | one top-level test on the netlist of `make synth` in Verilator (not in CI) |
+| `make gl-test` | one top-level test on the netlist of `make synth` in Verilator, or with `GL_BUILD=small` on a netlist of the small build (not in CI) |
 | `make model` | the Murphi models of the protocol and the bank pipeline (not in CI, needs the Debian package rumur) |
 | `make formal` | the random walk of the proof harness, a bounded proof of the coherence invariants on the formal build and two reach witnesses (not in CI, about 95 minutes on a shared machine from the task times below, see Formal proofs) |
 
@@ -127,9 +127,39 @@ SG13G2 PDK under `$PDK_ROOT`.
 | bandwidth lost to the retirement, same traffic and seed without retirement | at most 15% | 8.2% (2.09 to 1.92 ACE data beats per cycle) | `make perf-retire` |
 | worst setup slack, large build, slow corner, 12.5 ns | at least 0 ns | -0.011 ns, 17 failing endpoints (not met), on main `f4405b4`, see `syn/README.rst` | `make synth` |
 | cells, flops, SRAM macros, area (large build) | none stated | 651,177 cells, 104,477 flops, 120 macros, 24.88 mm2 (main `f4405b4`) | `make synth` |
+| layout at 80 MHz, slow and fast corners, unit runs of the large build | every net routed, no router DRC violation, no negative setup or hold slack | `axi` passes, `regs` has not finished, `array` fails (see Layout) | `make pnr-<run>` |
+| synthesized large-build netlist (main `d85127b`) from all-X flops in Icarus, reset held one cycle | every valid, ready and interrupt output 0 or 1 | pass, all 18 known in each of 69 cycles, ready after 64 cycles | `make gl-reset` |
+| one top-level test on a synthesized netlist | passes | `uc1_hot` seed 1 passes on the small-build netlist (2,090 cycles, 286 transactions); the large build was not run to the end (see the known issues) | `make gl-test GL_BUILD=small` |
 | line coverage of `rtl/` | at least 90% | 99.8% (1,613 of 1,616 lines) | `make coverage` |
 | branch coverage of `rtl/` | at least 90% | 98.6% (1,004 of 1,018 branches) | `make coverage` |
 | cover points of the test plan | every one hit | 140 of 140 | `make coverage` |
+
+## Layout
+
+The large build has 682,943 cells and 120 macros in `make synth`, far past the 40,000 cells
+at which the requirements allow a block to be laid out in parts, so `make pnr` lays out units
+of the large build at full size from one configuration and SDC (`syn/config.mk`,
+`syn/constraints.sdc`): the AXI master, the register block, and the tag and data arrays of one
+bank with their 26 macros. The block has one master and one register block, and its four banks
+have identical arrays, so these runs cover every kind of macro and the paths into and out of
+them. They do not cover the rest of a bank (about 98,000 cells each), the ports (about 61,000
+cells each) or the wiring between the units, whose timing is known only from `make synth`
+(see the known issues). `syn/README.rst` (Layout) gives the flow settings, the constraints and
+the reasons for them.
+
+Every run must end with every net routed, no DRC violation left by the router, and no negative
+setup or hold slack at the slow (1.08 V, 125 C) and fast (1.32 V, -40 C) corners at 80 MHz.
+`syn/pnr_report.py` reads these figures from the flow's reports and fails a run that misses
+one or whose reports are incomplete.
+
+| run | contents | logic cells | macros | area | utilisation | setup slack, slow and fast | hold slack, slow and fast | router DRC | nets routed | result | commit |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `axi` | `fl2_axi_master` | 3,835 (with decap cells) | 0 | 0.065 mm2 | 55% | 4.719 ns, 6.397 ns | 0.249 ns, 0.192 ns | 0 | 4,739 of 4,739 | pass | `30fedc0` |
+| `regs` | `fl2_regs` | 4,464 after synthesis | 0 | | 30% at the floorplan | 4.226 ns after global routing | 0.210 ns after global routing | 2,592 after the router's second iteration | not reached | not finished (paused while `array` ran) | `42cd7a7` |
+| `array` | `fl2_array_ctrl` of one bank | 26 macros | 26 | 7.3 mm2 die | | -1.726 ns after the clock tree (not routed) | -0.839 ns after the clock tree, fast corner | not reached | not reached | fail after two attempts (known issues) | `034d713` |
+
+All figures are from `make pnr-<run>`, made one run at a time on a machine shared with other
+builds. `make pnr` as a whole has not run, and the port (`make pnr-port`) has not been laid out.
 
 ## Coverage
 
@@ -256,5 +286,9 @@ but do not fail it. The other known issues are:
 | progress bound of the formal build | 128 cycles in the Performance limits of the specification, not proved. A bounded run must go on for 128 cycles after a request to say anything, while `bmc` stops 36 cycles after reset, `bmc_walk` 24 cycles after its start state, and no unbounded engine has closed. Only the walk checks it (longest request 78 cycles) |
 | proof harness scope | the L1s use one line only, so evictions, back-invalidation, victim write-backs and way reservations are never exercised by the proofs or the walk; MakeInvalid is left out because it discards the last written value; no L1 writes the line while a WriteNoSnoop of it is outstanding; the watched byte is fixed at byte 39, the other bytes are zero and the data arrays start at zero; the proofs fix the tag of the watched line (0x965a3c) and leave only its set free, while the walk keeps the whole address random; APB is tied off and the memory never answers an error. `bmc_walk` starts from one state of one walk (seed 1), so its set and the starting memory value are those that walk drew |
 | bound checker in simulation | `fl2_coherence_sva` watches one line per run. `make test` runs every random and use case 1 entry twice, on the line of the first request and on that of request 90, and `make soak` picks the request from the seed (see Formal proofs in `doc/architecture.rst`). The directed tests watch the line of their first request only. Requests before the watch begins are not followed, so a core that already holds the line is not checked. Data and memory properties have no port-level version, because an L1 store is silent |
+| layout of the arrays (`make pnr-array`) | missed in both attempts, best figures -1.726 ns setup and -0.839 ns hold (fast corner) after the clock tree step, which failed when hold repair reached the flow's limit of 3,759 buffers. The clock reaches the macros through about 1.9 ns of tree, while the ports are timed against the ideal clock, so the unit on the other side of each port is taken to have no clock tree. The tag read outputs lose that latency on setup and the data inputs gain it as hold. The planned fix is a virtual port clock with the block's insertion delay as source latency, after which every run must be repeated. The first attempt also showed that 12 um between macros cannot carry the 150 or 350 pins on each macro's bottom edge (global routing overflow). See `syn/README.rst` (Layout results) |
+| units without a layout | the rest of each bank (about 98,000 cells: pipeline, MSHRs with their four line buffer macros, victim path, snoop engine), the four ports (about 61,000 cells each in `make synth`, 112,000 in the flow's own synthesis) and the wiring between units are not laid out, so their timing is known only from `make synth`, and paths that cross a unit boundary are timed in layout only against the fixed port budgets. A bank cannot be cut down with the same macros, because its 64 sets, 16 ways and 16 MSHRs are exactly what selects them |
+| `make gl-test` on the large build | not run to the end: Verilator had 9 GB four minutes into the build and was still growing, and was stopped to keep the shared machine's memory. The test passes on the small-build netlist (`make gl-test GL_BUILD=small`), made with the same synthesis script. `make gl-reset` passes on both |
+| gate-level checks and the current RTL | the netlists are of main `d85127b`, and both targets must be rerun on a later RTL change |
 | coverage run time | `make coverage` builds two testbenches with coverage counters and runs every top-level test on both, which took about 40 minutes for the large build alone on a shared machine, so it is not proposed for CI |
 | coverage figures | `make coverage` has not run end to end, and the large figures do not include `test_maint_double_dirty` (see Coverage) |
