@@ -127,7 +127,7 @@ SG13G2 PDK under `$PDK_ROOT`.
 | bandwidth lost to the retirement, same traffic and seed without retirement | at most 15% | 8.2% (2.09 to 1.92 ACE data beats per cycle) | `make perf-retire` |
 | worst setup slack, large build, slow corner, 12.5 ns | at least 0 ns | -0.011 ns, 17 failing endpoints (not met), on main `f4405b4`, see `syn/README.rst` | `make synth` |
 | cells, flops, SRAM macros, area (large build) | none stated | 651,177 cells, 104,477 flops, 120 macros, 24.88 mm2 (main `f4405b4`) | `make synth` |
-| layout at 80 MHz, slow and fast corners, unit runs of the large build | every net routed, no router DRC violation, no negative setup or hold slack | `axi` passes, `regs` has not finished, `array` fails (see Layout) | `make pnr-<run>` |
+| layout at 80 MHz, slow and fast corners, unit runs of the large build | every net routed, no router DRC violation, no negative setup or hold slack | `axi` and `regs` pass, `array` fails (see Layout) | `make pnr-<run>` |
 | synthesized large-build netlist (main `d85127b`) from all-X flops in Icarus, reset held one cycle | every valid, ready and interrupt output 0 or 1 | pass, all 18 known in each of 69 cycles, ready after 64 cycles | `make gl-reset` |
 | one top-level test on a synthesized netlist | passes | `uc1_hot` seed 1 passes on the small-build netlist (2,090 cycles, 286 transactions); the large build was not run to the end (see the known issues) | `make gl-test GL_BUILD=small` |
 | line coverage of `rtl/` | at least 90% | 99.8% (1,613 of 1,616 lines) | `make coverage` |
@@ -154,9 +154,9 @@ one or whose reports are incomplete.
 
 | run | contents | logic cells | macros | area | utilisation | setup slack, slow and fast | hold slack, slow and fast | router DRC | nets routed | result | commit |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| `axi` | `fl2_axi_master` | 3,835 (with decap cells) | 0 | 0.065 mm2 | 55% | 4.719 ns, 6.397 ns | 0.249 ns, 0.192 ns | 0 | 4,739 of 4,739 | pass | `30fedc0` |
-| `regs` | `fl2_regs` | 4,464 after synthesis | 0 | | 30% at the floorplan | 4.226 ns after global routing | 0.210 ns after global routing | 2,592 after the router's second iteration | not reached | not finished (paused while `array` ran) | `42cd7a7` |
-| `array` | `fl2_array_ctrl` of one bank | 26 macros | 26 | 7.3 mm2 die | | -1.726 ns after the clock tree (not routed) | -0.839 ns after the clock tree, fast corner | not reached | not reached | fail after two attempts (known issues) | `034d713` |
+| `axi` | `fl2_axi_master` | 3,835 | 0 | 0.065 mm2 | 55% | 4.719 ns, 6.397 ns | 0.249 ns, 0.192 ns | 0 | 4,739 of 4,739 | pass | `30fedc0` |
+| `regs` | `fl2_regs`, `fl2_reconfig`, error log | 5,904 | 0 | 0.082 mm2 | 36% | 4.573 ns, 6.353 ns | 0.235 ns, 0.195 ns | 0 | 6,554 of 6,554 | pass | `42cd7a7` |
+| `array` | `fl2_array_ctrl` of one bank | 11,825 after synthesis | 26 | 7.3 mm2 die | | -1.726 ns after the clock tree (not routed) | -0.839 ns after the clock tree, fast corner | not reached | not reached | fail after two attempts (known issues) | `034d713` |
 
 All figures are from `make pnr-<run>`, made one run at a time on a machine shared with other
 builds. `make pnr` as a whole has not run, and the port (`make pnr-port`) has not been laid out.
