@@ -10,6 +10,9 @@ set data_outputs [all_outputs]
 set_input_delay -max 2.5 -clock clk $data_inputs
 set_input_delay -min 0.3 -clock clk $data_inputs
 set_output_delay -max 2.5 -clock clk $data_outputs
+
+# Outputs hold 0.2 ns past the edge, for the receiving flop's hold time and the skew
+# between two units
 set_output_delay -min -0.2 -clock clk $data_outputs
 
 set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs
