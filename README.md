@@ -286,7 +286,7 @@ but do not fail it. The other known issues are:
 | progress bound of the formal build | 128 cycles in the Performance limits of the specification, not proved. A bounded run must go on for 128 cycles after a request to say anything, while `bmc` stops 36 cycles after reset, `bmc_walk` 24 cycles after its start state, and no unbounded engine has closed. Only the walk checks it (longest request 78 cycles) |
 | proof harness scope | the L1s use one line only, so evictions, back-invalidation, victim write-backs and way reservations are never exercised by the proofs or the walk; MakeInvalid is left out because it discards the last written value; no L1 writes the line while a WriteNoSnoop of it is outstanding; the watched byte is fixed at byte 39, the other bytes are zero and the data arrays start at zero; the proofs fix the tag of the watched line (0x965a3c) and leave only its set free, while the walk keeps the whole address random; APB is tied off and the memory never answers an error. `bmc_walk` starts from one state of one walk (seed 1), so its set and the starting memory value are those that walk drew |
 | bound checker in simulation | `fl2_coherence_sva` watches one line per run. `make test` runs every random and use case 1 entry twice, on the line of the first request and on that of request 90, and `make soak` picks the request from the seed (see Formal proofs in `doc/architecture.rst`). The directed tests watch the line of their first request only. Requests before the watch begins are not followed, so a core that already holds the line is not checked. Data and memory properties have no port-level version, because an L1 store is silent |
-| layout of the arrays (`make pnr-array`) | missed in both attempts, best figures -1.726 ns setup and -0.839 ns hold (fast corner) after the clock tree step, which failed when hold repair reached the flow's limit of 3,759 buffers. The clock reaches the macros through about 1.9 ns of tree, while the ports are timed against the ideal clock, so the unit on the other side of each port is taken to have no clock tree. The tag read outputs lose that latency on setup and the data inputs gain it as hold. The planned fix is a virtual port clock with the block's insertion delay as source latency, after which every run must be repeated. The first attempt also showed that 12 um between macros cannot carry the 150 or 350 pins on each macro's bottom edge (global routing overflow). See `syn/README.rst` (Layout results) |
+| layout of the arrays (`make pnr-array`) | missed in both attempts, best figures -1.726 ns setup and -0.839 ns hold (fast corner) after the clock tree step, which failed when hold repair reached the flow's limit of 3,759 buffers. The clock reaches the macros through about 1.9 ns of tree, while the ports are timed against the ideal clock, so the unit on the other side of each port is taken to have no clock tree. The tag read outputs lose that latency on setup and the data inputs gain it as hold. The proposed fix, not yet tried, is a virtual port clock with the block's insertion delay as source latency, after which every run must be repeated. The first attempt also showed that 12 um between macros cannot carry the 150 or 350 pins on each macro's bottom edge (global routing overflow). See `syn/README.rst` (Layout results) |
 | units without a layout | the rest of each bank (about 98,000 cells: pipeline, MSHRs with their four line buffer macros, victim path, snoop engine), the four ports (about 61,000 cells each in `make synth`, 112,000 in the flow's own synthesis) and the wiring between units are not laid out, so their timing is known only from `make synth`, and paths that cross a unit boundary are timed in layout only against the fixed port budgets. A bank cannot be cut down with the same macros, because its 64 sets, 16 ways and 16 MSHRs are exactly what selects them |
 | `make gl-test` on the large build | not run to the end: Verilator had 9 GB four minutes into the build and was still growing, and was stopped to keep the shared machine's memory. The test passes on the small-build netlist (`make gl-test GL_BUILD=small`), made with the same synthesis script. `make gl-reset` passes on both |
 | gate-level checks and the current RTL | the netlists are of main `d85127b`, and both targets must be rerun on a later RTL change |
