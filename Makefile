@@ -16,7 +16,7 @@ export TMPDIR := /tmp
 
 $(shell mkdir -p $(BUILD_DIR)/unit-logs)
 
-.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top soak model synth perf-latency perf-bandwidth perf-stream perf-commit perf-retire mutants coverage formal formal-ci formal-walk formal-walk-state formal-unbounded help
+.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top soak model synth perf-latency perf-bandwidth perf-stream perf-commit perf-retire mutants coverage formal formal-ci formal-walk formal-walk-state formal-unbounded pnr gl-test gl-reset help
 
 all: lint elab test
 
@@ -39,6 +39,10 @@ help:
 	@echo "make formal-walk-state the walk that leaves the start state of the walk-state tasks"
 	@echo "make formal-unbounded the k-induction tasks alone (part of make formal, do not close yet)"
 	@echo "make synth  full-size synthesis of the large build and slow-corner timing (not part of CI)"
+	@echo "make pnr    OpenROAD layout of every unit run on IHP SG13G2, and their figures (not part of CI)"
+	@echo "make pnr-RUN  one layout run (axi, regs, array, or port, which is not in make pnr)"
+	@echo "make gl-test  one top-level test on the netlist of make synth, GL_BUILD=small for a small-build netlist (not part of CI)"
+	@echo "make gl-reset reset of the netlist of make synth from X in Icarus (not part of CI)"
 
 lint: lint-verilator lint-slang
 
@@ -193,3 +197,91 @@ synth:
 	SYNTH_OUT=$(SYNTH_OUT) STD_LIB=$(STD_LIB) SRAM_LIB_DIR=$(SRAM_LIB_DIR) \
 	  sta -no_splash -exit syn/sta.tcl > $(SYNTH_OUT)/sta.log
 	python3 syn/report.py $(SYNTH_OUT) | tee $(SYNTH_OUT)/report.txt
+
+# Layout runs, one after another, each in its own folder with the flow's work tree
+PNR_DIR ?= $(abspath $(BUILD_DIR))/pnr
+PNR_RUNS ?= axi regs array
+PNR_CORES ?= 4
+
+pnr:
+	@failed=0; \
+	for run in $(PNR_RUNS); do \
+	  $(MAKE) --no-print-directory pnr-flow-$$run || failed=1; \
+	done; \
+	python3 syn/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_RUNS)) | tee $(PNR_DIR)/report.txt; \
+	exit $$failed
+
+pnr-axi pnr-regs pnr-array pnr-port: pnr-%: pnr-flow-%
+	python3 syn/pnr_report.py $(PNR_DIR)/$* | tee $(PNR_DIR)/$*/report.txt
+
+pnr-flow-%:
+	@mkdir -p $(PNR_DIR)/$*
+	@echo "layout $*: $(PNR_DIR)/$*/flow.log"
+	@start=$$(date +%s); status=0; commit=$$(git describe --always --dirty); \
+	/usr/bin/time -v -o $(PNR_DIR)/$*/time.txt \
+	  $(MAKE) --no-print-directory -C $(PNR_DIR)/$* -f $(FLOW_HOME)/Makefile \
+	    DESIGN_CONFIG=$(CURDIR)/syn/config.mk PNR_RUN=$* WORK_HOME=$(PNR_DIR)/$* \
+	    NUM_CORES=$(PNR_CORES) finish > $(PNR_DIR)/$*/flow.log 2>&1 || status=$$?; \
+	echo "wall $$(( $$(date +%s) - start )) commit $$commit" \
+	  > $(PNR_DIR)/$*/run.txt; \
+	exit $$status
+
+# Gate-level runs of the netlist of make synth, which is never committed
+GL_DIR ?= $(abspath $(BUILD_DIR))/gl
+GL_NETLIST ?= $(SYNTH_OUT)/fl2_top.v
+GL_BUILD ?= large
+GL_TEST ?= uc1_hot
+GL_SEED ?= 1
+GL_JOBS ?= 2
+GL_DEFINE_small := FL2_CFG_SMALL
+GL_DEFINE := $(GL_DEFINE_$(GL_BUILD))
+STD_CELL_VERILOG := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
+SRAM_VERILOG := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
+GL_SRAM_LIBS := $(wildcard $(SRAM_LIB_DIR)/RM_IHPSG13_*_typ_1p20V_25C.lib)
+GL_SRAM_MODELS := $(addprefix $(SRAM_VERILOG)/,RM_IHPSG13_2P_64x32_c2.v \
+  RM_IHPSG13_2P_256x32_c2_bm_bist.v RM_IHPSG13_1P_1024x64_c2_bm_bist.v \
+  RM_IHPSG13_2P_core_behavioral_ideal.v RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v \
+  RM_IHPSG13_1P_core_behavioral_bm_bist.v)
+GL_TB_FILES := -F dv/models/sram/sram.f -F dv/models/axi_mem/axi_mem.f -F dv/models/apb/apb.f \
+  dv/tb/fl2_tb_pkg.sv dv/tb/fl2_tb.sv +incdir+dv/tb +incdir+dv/tests/random \
+  +incdir+dv/tests/directed +incdir+dv/tests/ecc +incdir+dv/tests/reconfig
+
+.PHONY: gl-netlist
+gl-netlist:
+	@test -f $(GL_NETLIST) || { echo "gl: no netlist at $(GL_NETLIST), run make synth first"; exit 1; }
+	@mkdir -p $(GL_DIR)
+	python3 syn/gl_netlist.py $(GL_NETLIST) $(GL_DIR)/fl2_top.v
+
+# Icarus with the IHP cell and SRAM models, every flop and macro output starting X
+gl-reset: gl-netlist
+	@mkdir -p $(GL_DIR)/reset
+	iverilog -g2012 -gno-specify $(addprefix -D,$(GL_DEFINE)) -s fl2_gl_reset_tb -o $(GL_DIR)/reset/sim \
+	  syn/fl2_gl_reset_tb.sv $(GL_DIR)/fl2_top.v $(STD_CELL_VERILOG)/sg13g2_stdcell.v \
+	  $(STD_CELL_VERILOG)/sg13g2_udp.v $(GL_SRAM_MODELS) > $(GL_DIR)/reset/build.log 2>&1 || \
+	  { grep -v 'sorry: ifnone' $(GL_DIR)/reset/build.log | tail -20; exit 1; }
+	vvp -n $(GL_DIR)/reset/sim > $(GL_DIR)/reset/run.log 2>&1 || true
+	@tail -25 $(GL_DIR)/reset/run.log
+	@grep -q '^gl-reset: PASS' $(GL_DIR)/reset/run.log
+
+# Verilator cannot run the sequential primitives of the IHP cell models, so Yosys flattens
+# the netlist with the cells read from their Liberty functions. The SRAM macros stay
+# instances and take the testbench's own models. The small build's netlist takes about
+# 9 GB in Verilator, and the large build's more than the shared machines have to spare.
+gl-test: gl-netlist
+	@mkdir -p $(GL_DIR)/test
+	yosys -q -l $(GL_DIR)/test/flatten.log -p "read_liberty -lib $(GL_SRAM_LIBS); \
+	  read_liberty -ignore_miss_func -ignore_miss_data_latch $(STD_LIB); \
+	  read_verilog $(GL_DIR)/fl2_top.v; hierarchy -top fl2_top; flatten; opt_clean; \
+	  write_verilog -noattr $(GL_DIR)/test/fl2_top_flat.v" > /dev/null
+	verilator --main --exe --timing --assert --x-initial unique --x-assign unique \
+	  --timescale 1ns/1ps --top-module fl2_tb -Wno-fatal -Wno-lint -Wno-style \
+	  $(addprefix +define+,$(GL_DEFINE)) -j $(GL_JOBS) --output-groups 12 \
+	  -Mdir $(GL_DIR)/test/obj -o Vfl2_tb \
+	  rtl/fl2_pkg.sv $(GL_DIR)/test/fl2_top_flat.v $(GL_TB_FILES) \
+	  > $(GL_DIR)/test/build.log 2>&1 || { grep -m20 '%Error' $(GL_DIR)/test/build.log; exit 1; }
+	$(MAKE) --no-print-directory -C $(GL_DIR)/test/obj -f Vfl2_tb.mk -j $(GL_JOBS) \
+	  OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 >> $(GL_DIR)/test/build.log 2>&1
+	$(GL_DIR)/test/obj/Vfl2_tb +test=$(GL_TEST) +seed=$(GL_SEED) +verilator+seed+$(GL_SEED) \
+	  +verilator+rand+reset+2 > $(GL_DIR)/test/run.log 2>&1 || true
+	@tail -5 $(GL_DIR)/test/run.log
+	@grep -q '^RESULT test=$(GL_TEST) .* errors=0 PASS' $(GL_DIR)/test/run.log

@@ -99,6 +99,10 @@ make -k -j4 --output-sync=target lint elab test mutants
 | `make mutants` | proves the equivalent rows, then applies each of the 30 planted one-line RTL faults to a copy of the RTL and runs its test, which must fail unless the row is waived (see `dv/mutants/README.rst`) |
 | `make coverage` | line and branch coverage of `rtl/` and the cover points of `doc/test_plan.rst`, over every top-level test on the large and small builds and the bank unit tests; fails under 90% or on a cover point that is missed (not in CI, see Coverage below) |
 | `make synth` | full-size synthesis of the large build and slow-corner timing (not in CI, 19 minutes on an otherwise quiet 8-core machine) |
+| `make pnr` | OpenROAD layout of the AXI master, the register block and the arrays of one bank on IHP SG13G2 at 80 MHz, one run after another, and the table of their figures (not in CI, see Layout below and `syn/README.rst`) |
+| `make pnr-axi`, `make pnr-regs`, `make pnr-array`, `make pnr-port` | one layout run (`pnr-port` is not part of `make pnr`) |
+| `make gl-reset` | the netlist of `make synth` in Icarus with the IHP cell models, every flop starting X, through reset and the tag initialisation (not in CI) |
+| `make gl-test` | one top-level test on the netlist of `make synth` in Verilator, or with `GL_BUILD=small` on a netlist of the small build (not in CI) |
 | `make model` | the Murphi models of the protocol and the bank pipeline (not in CI, needs the Debian package rumur) |
 | `make formal` | the random walk of the proof harness and every SymbiYosys task on the formal build: the CI task, a deeper bounded proof, a bounded proof and a back-invalidation reach from a walk state, two reach witnesses from reset and the k-induction tasks, which do not close yet (not in CI, about three hours on a shared machine from the task times below, not counting `reach_refill` at its new depth, see Formal proofs) |
 | `make formal-ci` | the `ci` task alone, a 20-cycle bounded proof of the coherence properties and invariants on the formal build, which fails unless sby returns 0 (8 minutes at a load of 10 on 8 cores, see Formal proofs) |
@@ -124,9 +128,39 @@ SG13G2 PDK under `$PDK_ROOT`.
 | bandwidth lost to the retirement, same traffic and seed without retirement | at most 15% | 8.2% (2.09 to 1.92 ACE data beats per cycle) | `make perf-retire` |
 | worst setup slack, large build, slow corner, 12.5 ns | at least 0 ns | 0.329 ns, no failing endpoint, on main `d85127b`, see `syn/README.rst` | `make synth` |
 | cells, flops, SRAM macros, area (large build) | none stated | 682,943 cells, 104,501 flops, 120 macros, 25.10 mm2 (main `d85127b`) | `make synth` |
+| layout at 80 MHz, slow and fast corners, unit runs of the large build | every net routed, no router DRC violation, no negative setup or hold slack | `axi` and `regs` pass, `array` fails (see Layout) | `make pnr-<run>` |
+| synthesized large-build netlist (main `d85127b`) from all-X flops in Icarus, reset held one cycle | every valid, ready and interrupt output 0 or 1 | pass, all 18 known in each of 69 cycles, ready after 64 cycles | `make gl-reset` |
+| one top-level test on a synthesized netlist | passes | `uc1_hot` seed 1 passes on the small-build netlist (2,090 cycles, 286 transactions); the large build was not run to the end (see the known issues) | `make gl-test GL_BUILD=small` |
 | line coverage of `rtl/` | at least 90% | 99.8% (1,613 of 1,616 lines) | `make coverage` |
 | branch coverage of `rtl/` | at least 90% | 98.6% (1,004 of 1,018 branches) | `make coverage` |
 | cover points of the test plan | every one hit | 140 of 140 | `make coverage` |
+
+## Layout
+
+The large build has 682,943 cells and 120 macros in `make synth`, far past the 40,000 cells
+at which the requirements allow a block to be laid out in parts, so `make pnr` lays out units
+of the large build at full size from one configuration and SDC (`syn/config.mk`,
+`syn/constraints.sdc`): the AXI master, the register block, and the tag and data arrays of one
+bank with their 26 macros. The block has one master and one register block, and its four banks
+have identical arrays, so these runs cover every kind of macro and the paths into and out of
+them. They do not cover the rest of a bank (about 98,000 cells each), the ports (about 61,000
+cells each) or the wiring between the units, whose timing is known only from `make synth`
+(see the known issues). `syn/README.rst` (Layout) gives the flow settings, the constraints and
+the reasons for them.
+
+Every run must end with every net routed, no DRC violation left by the router, and no negative
+setup or hold slack at the slow (1.08 V, 125 C) and fast (1.32 V, -40 C) corners at 80 MHz.
+`syn/pnr_report.py` reads these figures from the flow's reports and fails a run that misses
+one or whose reports are incomplete.
+
+| run | contents | logic cells | macros | area | utilisation | setup slack, slow and fast | hold slack, slow and fast | router DRC | nets routed | result | commit |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `axi` | `fl2_axi_master` | 3,835 | 0 | 0.065 mm2 | 55% | 4.719 ns, 6.397 ns | 0.249 ns, 0.192 ns | 0 | 4,739 of 4,739 | pass | `30fedc0` |
+| `regs` | `fl2_regs`, `fl2_reconfig`, error log | 5,904 | 0 | 0.082 mm2 | 36% | 4.573 ns, 6.353 ns | 0.235 ns, 0.195 ns | 0 | 6,554 of 6,554 | pass | `42cd7a7` |
+| `array` | `fl2_array_ctrl` of one bank | 11,825 after synthesis | 26 | 7.3 mm2 die | | -1.726 ns after the clock tree (not routed) | -0.839 ns after the clock tree, fast corner | not reached | not reached | fail after two attempts (known issues) | `034d713` |
+
+All figures are from `make pnr-<run>`, made one run at a time on a machine shared with other
+builds. `make pnr` as a whole has not run, and the port (`make pnr-port`) has not been laid out.
 
 ## Coverage
 
@@ -284,5 +318,9 @@ but do not fail it. The other known issues are:
 | value numbering of the harness | the watched byte takes the next 8-bit number at every write, so the numbering wraps after 256 writes. An L1 that stores 256 times into a UniqueDirty copy and then writes it back would write memory's own value again, which `memory_newer` would report, so the data properties hold only within 256 writes between two memory writes of the line. No bounded run or walk reaches that, but an unbounded data proof needs another way to name the last value (found by reasoning, no test) |
 | `make formal-ci` run time | the 20-cycle `ci` task took 8 minutes 19 seconds at a load of 10 to 11 on 8 cores, but 16 minutes 40 seconds at a load of 16 to 18 in an earlier run with three invariants fewer, of which 8 minutes were process time. The model build (Yosys reading, mapping and writing the graph) takes two thirds of it and does not depend on the depth, so a busier machine than a load of about 10 takes the task past ten minutes |
 | bound checker in simulation | `fl2_coherence_sva` watches one line per run. `make test` runs every random and use case 1 entry twice, on the line of the first request and on that of request 90, and `make soak` picks the request from the seed (see Formal proofs in `doc/architecture.rst`). The directed tests watch the line of their first request only. Requests before the watch begins are not followed, so a core that already holds the line is not checked. Data and memory properties have no port-level version, because an L1 store is silent |
+| layout of the arrays (`make pnr-array`) | missed in both attempts, best figures -1.726 ns setup and -0.839 ns hold (fast corner) after the clock tree step, which failed when hold repair reached the flow's limit of 3,759 buffers. The clock reaches the macros through about 1.9 ns of tree, while the ports are timed against the ideal clock, so the unit on the other side of each port is taken to have no clock tree. The tag read outputs lose that latency on setup and the data inputs gain it as hold. The proposed fix, not yet tried, is a virtual port clock with the block's insertion delay as source latency, after which every run must be repeated. The first attempt also showed that 12 um between macros cannot carry the 150 or 350 pins on each macro's bottom edge (global routing overflow). See `syn/README.rst` (Layout results) |
+| units without a layout | the rest of each bank (about 98,000 cells: pipeline, MSHRs with their four line buffer macros, victim path, snoop engine), the four ports (about 61,000 cells each in `make synth`, 112,000 in the flow's own synthesis) and the wiring between units are not laid out, so their timing is known only from `make synth`, and paths that cross a unit boundary are timed in layout only against the fixed port budgets. A bank cannot be cut down with the same macros, because its 64 sets, 16 ways and 16 MSHRs are exactly what selects them |
+| `make gl-test` on the large build | not run to the end: Verilator had 9 GB four minutes into the build and was still growing, and was stopped to keep the shared machine's memory. The test passes on the small-build netlist (`make gl-test GL_BUILD=small`), made with the same synthesis script. `make gl-reset` passes on both |
+| gate-level checks and the current RTL | the netlists are of main `d85127b`, and both targets must be rerun on a later RTL change |
 | coverage run time | `make coverage` builds two testbenches with coverage counters and runs every top-level test on both, which took about 40 minutes for the large build alone on a shared machine, so it is not proposed for CI |
 | coverage figures | `make coverage` has not run end to end, and the large figures do not include `test_maint_double_dirty` (see Coverage) |
