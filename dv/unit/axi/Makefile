@@ -15,6 +15,11 @@ define_formal := +define+FL2_CFG_FORMAL
 SOURCES := $(ROOT)/rtl/fl2_pkg.sv $(ROOT)/rtl/if/fl2_mem_bus_if.sv $(ROOT)/rtl/if/fl2_axi_if.sv \
   -F $(ROOT)/rtl/axi/axi.f -F $(ROOT)/rtl/axi/sva.f $(abspath fl2_axi_master_tb.sv)
 
+# The C++ is compiled without optimisation and is a sub-make on the caller's job server
+CXX_OPT ?= -O0
+DEPENDS := $(shell find $(ROOT)/rtl $(ROOT)/dv/models -name '*.sv' -o -name '*.f' -o -name '*.vlt') \
+  $(wildcard *.sv)
+
 .PHONY: test clean
 
 test: $(addprefix run-,$(BUILDS))
@@ -22,12 +27,16 @@ test: $(addprefix run-,$(BUILDS))
 $(addprefix run-,$(BUILDS)): run-%: build-%
 	$(BUILD)/$*/fl2_axi_master_tb +verilator+seed+$(SEED) +verilator+rand+reset+2
 
-$(addprefix build-,$(BUILDS)): build-%:
+$(addprefix build-,$(BUILDS)): build-%: $(BUILD)/%/fl2_axi_master_tb
+
+$(BUILD)/%/fl2_axi_master_tb: $(DEPENDS)
 	@mkdir -p $(BUILD)/$*
-	verilator --binary --timing --assert -Wall -Wno-fatal \
+	verilator --main --exe --timing --assert -Wall -Wno-fatal \
 	  --x-initial unique --x-assign unique $(define_$*) \
 	  $(ROOT)/rtl/lint/verilator.vlt $(SOURCES) \
-	  --top-module fl2_axi_master_tb -Mdir $(BUILD)/$* -o fl2_axi_master_tb -j 4
+	  --top-module fl2_axi_master_tb -Mdir $(BUILD)/$* -o fl2_axi_master_tb
+	$(MAKE) --no-print-directory -C $(BUILD)/$* -f Vfl2_axi_master_tb.mk \
+	  OPT_FAST=$(CXX_OPT) OPT_SLOW=$(CXX_OPT) OPT_GLOBAL=$(CXX_OPT)
 
 clean:
 	rm -rf $(BUILD)

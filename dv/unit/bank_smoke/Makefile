@@ -16,6 +16,11 @@ SOURCES := $(ROOT)/rtl/fl2_pkg.sv $(sort $(wildcard $(ROOT)/rtl/if/*.sv)) \
   -F $(ROOT)/rtl/bank/bank.f -F $(ROOT)/rtl/bank/sva.f \
   $(abspath fl2_bank_smoke_tb.sv)
 
+# The C++ is compiled without optimisation and is a sub-make on the caller's job server
+CXX_OPT ?= -O0
+DEPENDS := $(shell find $(ROOT)/rtl $(ROOT)/dv/models -name '*.sv' -o -name '*.f' -o -name '*.vlt') \
+  $(wildcard *.sv)
+
 .PHONY: test build clean $(addprefix test-,$(CONFIGS)) $(addprefix build-,$(CONFIGS))
 
 test: $(addprefix test-,$(CONFIGS))
@@ -25,13 +30,18 @@ build: $(addprefix build-,$(CONFIGS))
 $(addprefix test-,$(CONFIGS)): test-%: build-%
 	$(BUILD)/$*/fl2_bank_smoke_tb +verilator+seed+1 +verilator+rand+reset+2
 
-$(addprefix build-,$(CONFIGS)): build-%:
+$(addprefix build-,$(CONFIGS)): build-%: $(BUILD)/%/fl2_bank_smoke_tb
+
+$(BUILD)/%/fl2_bank_smoke_tb: $(DEPENDS)
 	@mkdir -p $(BUILD)/$*
-	verilator --binary --timing -Wall -Wno-fatal --assert \
+	verilator --main --exe --timing -Wall -Wno-fatal --assert \
 	  --x-initial unique --x-assign unique $(define_$*) +define+FL2_SRAM_BACKDOOR \
 	  $(ROOT)/rtl/lint/verilator.vlt $(SOURCES) \
-	  --top-module fl2_bank_smoke_tb -Mdir $(BUILD)/$* -o fl2_bank_smoke_tb -j 4 \
-	  > $(BUILD)/$*/build.log 2>&1 || { tail -40 $(BUILD)/$*/build.log; exit 1; }
+	  --top-module fl2_bank_smoke_tb -Mdir $(BUILD)/$* -o fl2_bank_smoke_tb > $(BUILD)/$*/build.log 2>&1 \
+	  || { tail -40 $(BUILD)/$*/build.log; exit 1; }
+	$(MAKE) --no-print-directory -C $(BUILD)/$* -f Vfl2_bank_smoke_tb.mk \
+	  OPT_FAST=$(CXX_OPT) OPT_SLOW=$(CXX_OPT) OPT_GLOBAL=$(CXX_OPT) >> $(BUILD)/$*/build.log 2>&1 \
+	  || { tail -40 $(BUILD)/$*/build.log; exit 1; }
 
 clean:
 	rm -rf $(BUILD)

@@ -17,6 +17,11 @@ SOURCES := $(ROOT)/rtl/fl2_pkg.sv $(ROOT)/rtl/bank/fl2_bank_pkg.sv \
   $(addprefix $(ROOT)/rtl/bank/,fl2_lost_list_sva.sv fl2_err_queue_sva.sv fl2_scrubber_sva.sv) \
   $(abspath fl2_errors_tb.sv)
 
+# The C++ is compiled without optimisation and is a sub-make on the caller's job server
+CXX_OPT ?= -O0
+DEPENDS := $(shell find $(ROOT)/rtl $(ROOT)/dv/models -name '*.sv' -o -name '*.f' -o -name '*.vlt') \
+  $(wildcard *.sv)
+
 .PHONY: test clean
 
 test: $(addprefix run-,$(BUILDS))
@@ -24,12 +29,16 @@ test: $(addprefix run-,$(BUILDS))
 $(addprefix run-,$(BUILDS)): run-%: build-%
 	$(BUILD)/$*/fl2_errors_tb +verilator+seed+$(SEED) +verilator+rand+reset+2
 
-$(addprefix build-,$(BUILDS)): build-%:
+$(addprefix build-,$(BUILDS)): build-%: $(BUILD)/%/fl2_errors_tb
+
+$(BUILD)/%/fl2_errors_tb: $(DEPENDS)
 	@mkdir -p $(BUILD)/$*
-	verilator --binary --timing --assert -Wall -Wno-fatal \
+	verilator --main --exe --timing --assert -Wall -Wno-fatal \
 	  --x-initial unique --x-assign unique $(define_$*) \
 	  $(ROOT)/rtl/lint/verilator.vlt $(SOURCES) \
-	  --top-module fl2_errors_tb -Mdir $(BUILD)/$* -o fl2_errors_tb -j 2
+	  --top-module fl2_errors_tb -Mdir $(BUILD)/$* -o fl2_errors_tb
+	$(MAKE) --no-print-directory -C $(BUILD)/$* -f Vfl2_errors_tb.mk \
+	  OPT_FAST=$(CXX_OPT) OPT_SLOW=$(CXX_OPT) OPT_GLOBAL=$(CXX_OPT)
 
 clean:
 	rm -rf $(BUILD)

@@ -18,6 +18,11 @@ SOURCES := $(ROOT)/rtl/fl2_pkg.sv $(wildcard $(ROOT)/rtl/if/*.sv) \
   -F $(ROOT)/rtl/ingress/sva.f -F $(ROOT)/rtl/snoop/sva.f \
   $(abspath fl2_ingress_tb_bank.sv fl2_ingress_tb.sv)
 
+# The C++ is compiled without optimisation and is a sub-make on the caller's job server
+CXX_OPT ?= -O0
+DEPENDS := $(shell find $(ROOT)/rtl $(ROOT)/dv/models -name '*.sv' -o -name '*.f' -o -name '*.vlt') \
+  $(wildcard *.sv)
+
 .PHONY: test build clean $(addprefix test-,$(CONFIGS)) $(addprefix build-,$(CONFIGS))
 
 test: $(addprefix test-,$(CONFIGS))
@@ -28,14 +33,18 @@ $(addprefix test-,$(CONFIGS)): test-%: build-%
 	$(BUILD)/$*/fl2_ingress_tb +verilator+seed+$(SEED) +verilator+rand+reset+2 \
 	  +seed=$(SEED) +transactions=$(TRANSACTIONS)
 
-$(addprefix build-,$(CONFIGS)): build-%:
+$(addprefix build-,$(CONFIGS)): build-%: $(BUILD)/%/fl2_ingress_tb
+
+$(BUILD)/%/fl2_ingress_tb: $(DEPENDS)
 	@mkdir -p $(BUILD)/$*
-	verilator --binary --timing -Wall -Wno-fatal --assert \
+	verilator --main --exe --timing -Wall -Wno-fatal --assert \
 	  --x-initial unique --x-assign unique $(define_$*) \
 	  $(ROOT)/rtl/lint/verilator.vlt $(SOURCES) \
-	  --top-module fl2_ingress_tb -Mdir $(BUILD)/$* -o fl2_ingress_tb -j 4 \
-	  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" > $(BUILD)/$*/build.log 2>&1 \
-	  || { cat $(BUILD)/$*/build.log; exit 1; }
+	  --top-module fl2_ingress_tb -Mdir $(BUILD)/$* -o fl2_ingress_tb > $(BUILD)/$*/build.log 2>&1 \
+	  || { tail -40 $(BUILD)/$*/build.log; exit 1; }
+	$(MAKE) --no-print-directory -C $(BUILD)/$* -f Vfl2_ingress_tb.mk \
+	  OPT_FAST=$(CXX_OPT) OPT_SLOW=$(CXX_OPT) OPT_GLOBAL=$(CXX_OPT) >> $(BUILD)/$*/build.log 2>&1 \
+	  || { tail -40 $(BUILD)/$*/build.log; exit 1; }
 
 clean:
 	rm -rf $(BUILD)

@@ -15,6 +15,11 @@ define_small := +define+FL2_CFG_SMALL
 SOURCES := $(ROOT)/rtl/fl2_pkg.sv -F $(ROOT)/rtl/mem/mem.f $(ROOT)/rtl/bank/fl2_bank_pkg.sv \
   $(ROOT)/rtl/bank/fl2_victim.sv $(ROOT)/rtl/bank/fl2_victim_sva.sv $(abspath fl2_victim_tb.sv)
 
+# The C++ is compiled without optimisation and is a sub-make on the caller's job server
+CXX_OPT ?= -O0
+DEPENDS := $(shell find $(ROOT)/rtl $(ROOT)/dv/models -name '*.sv' -o -name '*.f' -o -name '*.vlt') \
+  $(wildcard *.sv)
+
 .PHONY: test clean
 
 test: $(addprefix run-,$(BUILDS))
@@ -22,12 +27,16 @@ test: $(addprefix run-,$(BUILDS))
 $(addprefix run-,$(BUILDS)): run-%: build-%
 	$(BUILD)/$*/fl2_victim_tb +verilator+seed+$(SEED) +verilator+rand+reset+2
 
-$(addprefix build-,$(BUILDS)): build-%:
+$(addprefix build-,$(BUILDS)): build-%: $(BUILD)/%/fl2_victim_tb
+
+$(BUILD)/%/fl2_victim_tb: $(DEPENDS)
 	@mkdir -p $(BUILD)/$*
-	verilator --binary --timing --assert -Wall -Wno-fatal \
+	verilator --main --exe --timing --assert -Wall -Wno-fatal \
 	  --x-initial unique --x-assign unique $(define_$*) \
 	  $(ROOT)/rtl/lint/verilator.vlt $(SOURCES) \
-	  --top-module fl2_victim_tb -Mdir $(BUILD)/$* -o fl2_victim_tb -j 2
+	  --top-module fl2_victim_tb -Mdir $(BUILD)/$* -o fl2_victim_tb
+	$(MAKE) --no-print-directory -C $(BUILD)/$* -f Vfl2_victim_tb.mk \
+	  OPT_FAST=$(CXX_OPT) OPT_SLOW=$(CXX_OPT) OPT_GLOBAL=$(CXX_OPT)
 
 clean:
 	rm -rf $(BUILD)
