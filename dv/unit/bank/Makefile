@@ -1,9 +1,11 @@
 # Bank pipeline and MSHR unit tests, large and small builds
 
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+
 ROOT := $(abspath ../../..)
 BUILD_DIR ?= $(ROOT)/build/unit/bank
 BUILDS ?= large small
-JOBS ?= 4
 
 DIRECTED_TESTS := read_miss_hit write_hit_miss evict_dirty merge_read_shared nack_wake \
   victim_reserved snoop_write_back evict_crossing_write clean_owner clean_after_evict \
@@ -15,6 +17,17 @@ DIRECTED_TESTS := read_miss_hit write_hit_miss evict_dirty merge_read_shared nac
 DIRECTED_SEEDS := 1 2
 RANDOM_TESTS := random random_narrow random_private random_reset
 RANDOM_SEEDS := 1 2 3 4 5 6 7 8 9 10
+# CI runs the first two random seeds. Seeds 3 to 10 reach no coverage point that the other
+# CI runs miss, so they are left to make test-full.
+CI_RANDOM_SEEDS := 1 2
+FULL ?=
+SEEDS_random = $(if $(FULL),$(RANDOM_SEEDS),$(CI_RANDOM_SEEDS))
+
+# A unit run is "<build>/<test>.<seed>"
+RUN_NAMES = $(foreach build,$(BUILDS), \
+  $(foreach test,$(DIRECTED_TESTS),$(addprefix $(build)/$(test).,$(DIRECTED_SEEDS))) \
+  $(foreach test,$(RANDOM_TESTS),$(addprefix $(build)/$(test).,$(SEEDS_random))))
+RESULTS = $(foreach run,$(RUN_NAMES),$(BUILD_DIR)/$(dir $(run))results/$(notdir $(run)))
 
 SOURCES := \
   $(ROOT)/rtl/fl2_pkg.sv \
@@ -30,29 +43,66 @@ SOURCES := \
   fl2_tb_bank_mem.sv \
   fl2_tb_bank_env.sv \
   fl2_tb_bank.sv
+DEPENDS := $(shell find $(ROOT)/rtl $(ROOT)/dv/models/sram -name '*.sv' -o -name '*.f') \
+  $(wildcard *.sv)
 
-VERILATOR_FLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
+# The testbench carries line, branch and cover point counters for make coverage, unless
+# COVERAGE is 0 (the mutant builds). The C++ compile is a sub-make on the caller's job
+# server.
+COVERAGE ?= 1
+CXX_OPT ?= -O0
+VERILATOR_FLAGS := --main --exe --timing --assert --x-initial unique --x-assign unique \
   -Wno-fatal -Wno-lint -Wno-style --top-module fl2_tb_bank +define+FL2_SRAM_BACKDOOR \
-  --build-jobs $(JOBS) $(EXTRA_VERILATOR_FLAGS)
+  $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user) $(EXTRA_VERILATOR_FLAGS)
+TIMEOUT ?= 900
 
 define_large :=
 define_small := +define+FL2_CFG_SMALL
 
-.PHONY: test build $(addprefix build-,$(BUILDS)) clean
+.PHONY: test test-full runs report manifest clean-results build clean \
+  $(addprefix build-,$(BUILDS))
 
-# Both builds compile side by side, and the tests run in parallel
-test:
-	@$(MAKE) --no-print-directory -j2 build
-	@./run_tests.sh "$(BUILD_DIR)" "$(BUILDS)" "$(DIRECTED_TESTS)" "$(DIRECTED_SEEDS)" \
-	  "$(RANDOM_TESTS)" "$(RANDOM_SEEDS)" known_issues.txt $(JOBS)
+test: clean-results
+	@$(MAKE) --no-print-directory -k runs || true
+	@$(MAKE) --no-print-directory report
+
+test-full:
+	@$(MAKE) --no-print-directory test FULL=1
+
+clean-results:
+	@rm -rf $(addsuffix /results,$(addprefix $(BUILD_DIR)/,$(BUILDS)))
+
+runs: $(RESULTS)
+
+report:
+	@./run_tests.sh report "$(BUILD_DIR)" known_issues.txt $(RUN_NAMES)
+
+# Build, test, seed and coverage data file of every run, for the coverage report
+manifest:
+	@for run in $(RUN_NAMES); do \
+	  build=$${run%%/*}; name=$${run#*/}; \
+	  echo "bank-$$build $${name%.*} $${name##*.} $(BUILD_DIR)/$$build/coverage/$$name.dat"; \
+	done > $(MANIFEST)
 
 build: $(addprefix build-,$(BUILDS))
 
-$(addprefix build-,$(BUILDS)): build-%:
+define build_rules
+build-$(1): $(BUILD_DIR)/$(1)/Vfl2_tb_bank
+
+$(BUILD_DIR)/$(1)/results/%: $(BUILD_DIR)/$(1)/Vfl2_tb_bank
+	@./run_tests.sh run "$(BUILD_DIR)" $(1) $$* $(TIMEOUT) $(COVERAGE)
+endef
+$(foreach build,large small,$(eval $(call build_rules,$(build))))
+
+$(BUILD_DIR)/%/Vfl2_tb_bank: $(DEPENDS)
 	@mkdir -p $(BUILD_DIR)/$*
 	@echo "verilator: bank testbench, $* build"
 	@verilator $(VERILATOR_FLAGS) $(define_$*) --Mdir $(BUILD_DIR)/$*/obj -o ../Vfl2_tb_bank \
 	  $(SOURCES) > $(BUILD_DIR)/$*/build.log 2>&1 || \
+	  { tail -40 $(BUILD_DIR)/$*/build.log; echo "bank testbench: $* build failed"; exit 1; }
+	@$(MAKE) --no-print-directory -C $(BUILD_DIR)/$*/obj -f Vfl2_tb_bank.mk \
+	  OPT_FAST=$(CXX_OPT) OPT_SLOW=$(CXX_OPT) OPT_GLOBAL=$(CXX_OPT) \
+	  >> $(BUILD_DIR)/$*/build.log 2>&1 || \
 	  { tail -40 $(BUILD_DIR)/$*/build.log; echo "bank testbench: $* build failed"; exit 1; }
 
 clean:

@@ -1,79 +1,84 @@
 #!/usr/bin/env bash
-# Runs the bank unit tests and fails on any failure not listed as a known issue
+# Runs one bank unit test, or reports on the runs and fails on any failure not listed as a
+# known issue
 set -u
 
-build_dir=$1
-builds=$2
-directed_tests=$3
-directed_seeds=$4
-random_tests=$5
-random_seeds=$6
-known_issues=$7
-jobs=$8
-
-runs=()
-for build in $builds; do
-  for test in $directed_tests; do
-    for seed in $directed_seeds; do runs+=("$build $test $seed"); done
-  done
-  for test in $random_tests; do
-    for seed in $random_seeds; do runs+=("$build $test $seed"); done
-  done
-done
-
+# run <build dir> <build> <test>.<seed> <time-out> <coverage 0 or 1>
 run_one() {
-  local build=$1 test=$2 seed=$3
-  local log="$build_dir/$build/logs/${test}_${seed}.log"
-  local coverage=()
-  mkdir -p "$build_dir/$build/logs"
-  # Coverage runs name their data file, the coverage report checks it is there
-  if [ -n "${COVERAGE_DIR:-}" ]; then
-    coverage=("+verilator+coverage+file+$COVERAGE_DIR/bank.$build.$test.$seed.dat")
-    echo "bank-$build $test $seed $COVERAGE_DIR/bank.$build.$test.$seed.dat" \
-      >> "$COVERAGE_DIR/runs-bank.txt"
+  local build_dir=$1 build=$2 name=$3 timeout=$4 coverage=$5
+  local test=${name%.*} seed=${name##*.}
+  local log="$build_dir/$build/logs/$name.log"
+  local result="$build_dir/$build/results/$name"
+  local plusargs=()
+  mkdir -p "$build_dir/$build/logs" "$build_dir/$build/results"
+  if [ "$coverage" = 1 ]; then
+    mkdir -p "$build_dir/$build/coverage"
+    rm -f "$build_dir/$build/coverage/$name.dat"
+    plusargs=("+verilator+coverage+file+$build_dir/$build/coverage/$name.dat")
   fi
-  timeout 900 "$build_dir/$build/Vfl2_tb_bank" "+test=$test" "+seed=$seed" \
-    "+verilator+seed+$seed" "+verilator+rand+reset+2" "${coverage[@]}" > "$log" 2>&1
-  local status=$?
+  local TIMEFORMAT="%R %U %S" status seconds
+  seconds=$( { time timeout "$timeout" "$build_dir/$build/Vfl2_tb_bank" "+test=$test" \
+    "+seed=$seed" "+verilator+seed+$seed" "+verilator+rand+reset+2" "${plusargs[@]}" \
+    > "$log" 2>&1; } 2>&1 )
+  status=$?
+  echo "$seconds" > "$result.time"
   if [ $status -eq 0 ] && grep -q "^TEST PASSED $test seed=$seed" "$log"; then
-    echo "PASS $build $test $seed"
+    echo PASS > "$result"
+  elif [ $status -eq 124 ]; then
+    echo "TIMEOUT after $timeout s" > "$result"
   else
-    echo "FAIL $build $test $seed"
+    echo FAIL > "$result"
   fi
 }
-export -f run_one
-export build_dir COVERAGE_DIR
 
-results=$(printf '%s\n' "${runs[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one {}')
+# report <build dir> <known issues> <build>/<test>.<seed> ...
+report() {
+  local build_dir=$1 known_issues=$2
+  shift 2
+  local unexpected=0 run build name test seed verdict known
+  declare -A known_failed
+  for run in "$@"; do
+    build=${run%%/*} name=${run#*/}
+    test=${name%.*} seed=${name##*.}
+    verdict=$(cat "$build_dir/$build/results/$name" 2>/dev/null || echo "NO RESULT")
+    known=$(grep -E "^${test}[[:space:]]+(${build}|all)[[:space:]]" "$known_issues" 2>/dev/null | head -1)
+    if [ "$verdict" = PASS ]; then
+      echo "PASS  $build $test seed $seed"
+    elif [ -n "$known" ]; then
+      echo "KNOWN $build $test seed $seed"
+      known_failed["$build $test"]=1
+    else
+      echo "FAIL  $build $test seed $seed ($verdict), see $build_dir/$build/logs/$name.log"
+      unexpected=1
+    fi
+  done
 
-# A known issue is a line "<test> <build or all> <reason>"
-unexpected=0
-declare -A known_failed
-while read -r verdict build test seed; do
-  known=$(grep -E "^${test}[[:space:]]+(${build}|all)[[:space:]]" "$known_issues" 2>/dev/null | head -1)
-  if [ "$verdict" = PASS ]; then
-    echo "PASS  $build $test seed $seed"
-  elif [ -n "$known" ]; then
-    echo "KNOWN $build $test seed $seed"
-    known_failed["$build $test"]=1
-  else
-    echo "FAIL  $build $test seed $seed, see $build_dir/$build/logs/${test}_${seed}.log"
-    unexpected=1
-  fi
-done < <(printf '%s\n' "$results" | sort -k2,2 -k3,3 -k4,4n)
-
-# Listed tests that passed on every seed
-for build in $builds; do
-  for test in $directed_tests $random_tests; do
+  # Listed tests that passed on every seed
+  for run in "$@"; do
+    build=${run%%/*} name=${run#*/}
+    test=${name%.*}
     if grep -qE "^${test}[[:space:]]+(${build}|all)[[:space:]]" "$known_issues" 2>/dev/null &&
       [ -z "${known_failed["$build $test"]:-}" ]; then
       echo "NOTE  $build $test passes on every seed but is listed in $known_issues"
+      known_failed["$build $test"]=1
     fi
   done
-done
 
-for build in $builds; do
-  grep -h "^MEASURE" "$build_dir/$build"/logs/*.log 2>/dev/null | sort | uniq -c |
-    sed "s/^ *\([0-9]*\) \(.*\)/  $build \2 (\1 runs)/"
-done
-exit $unexpected
+  for build in $(printf '%s\n' "$@" | cut -d/ -f1 | sort -u); do
+    for run in "$@"; do
+      [ "${run%%/*}" = "$build" ] && cat "$build_dir/$build/logs/${run#*/}.log" 2>/dev/null
+    done | grep "^MEASURE" | sort | uniq -c |
+      sed "s/^ *\([0-9]*\) \(.*\)/  $build \2 (\1 runs)/"
+  done
+  local cpu
+  cpu=$(for run in "$@"; do cat "$build_dir/${run%%/*}/results/${run#*/}.time" 2>/dev/null; done |
+    awk '{total += $2 + $3} END {printf "%.1f", total / 60}')
+  echo "$# runs, $cpu min of simulator CPU time"
+  return $unexpected
+}
+
+case "${1:-}" in
+  run) shift; run_one "$@" ;;
+  report) shift; report "$@" ;;
+  *) echo "usage: $0 run|report ..." >&2; exit 2 ;;
+esac
