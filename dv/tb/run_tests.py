@@ -1,13 +1,15 @@
 #!/usr/bin/env python3
-"""Runs the top-level test lists on both builds and prints one summary table."""
+"""Runs the top-level test lists, one run at a time for make or all of them, and prints one table."""
 
 import argparse
 import concurrent.futures
 import glob
+import json
 import os
 import re
 import subprocess
 import sys
+import threading
 import time
 
 SHIPPED_BUILDS = ("large", "small")
@@ -79,6 +81,15 @@ def known_reason(known, build, name, seed=None):
     return None
 
 
+def coverage_file(args, build, stem):
+    """Coverage data of one run, for builds compiled with coverage counters."""
+    if build in args.coverage_builds:
+        return os.path.join(args.build_dir, build, "coverage", f"{stem}.dat")
+    if args.coverage_dir:
+        return os.path.join(args.coverage_dir, f"{build}.{stem}.dat")
+    return None
+
+
 def run_one(args, build, name, seed, plusargs):
     log_dir = os.path.join(args.build_dir, build, "logs")
     os.makedirs(log_dir, exist_ok=True)
@@ -86,7 +97,7 @@ def run_one(args, build, name, seed, plusargs):
     log_path = os.path.join(log_dir, f"{stem}.log")
     result = {"build": build, "name": name, "seed": seed, "plusargs": plusargs, "cycles": "-",
               "transactions": "-", "errors": "-", "passed": False, "note": "",
-              "log": log_path, "seconds": 0.0}
+              "log": log_path, "seconds": 0.0, "coverage": None}
     if build in args.failed_build:
         result["note"] = "build failed"
         return result
@@ -96,21 +107,24 @@ def run_one(args, build, name, seed, plusargs):
         return result
     command = [binary, f"+test={name}", f"+seed={seed}", f"+verilator+seed+{seed}",
                "+verilator+rand+reset+2", f"+case_dir={args.case_dir}", *plusargs]
-    coverage_path = None
-    if args.coverage_dir:
-        coverage_path = os.path.join(args.coverage_dir, f"{build}.{stem}.dat")
+    coverage_path = coverage_file(args, build, stem)
+    if coverage_path:
+        os.makedirs(os.path.dirname(coverage_path), exist_ok=True)
         if os.path.exists(coverage_path):
             os.remove(coverage_path)
         command.append(f"+verilator+coverage+file+{coverage_path}")
     start = time.time()
-    try:
-        with open(log_path, "w") as log:
-            completed = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
-                                       timeout=args.timeout, check=False)
-        code = completed.returncode
-    except subprocess.TimeoutExpired:
-        code = None
+    with open(log_path, "w") as log:
+        process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT)
+        timer = threading.Timer(args.timeout, process.kill)
+        timer.start()
+        _, status, usage = os.wait4(process.pid, 0)
+        timer.cancel()
+        process.returncode = os.waitstatus_to_exitcode(status)
+    code = None if time.time() - start >= args.timeout else process.returncode
     result["seconds"] = time.time() - start
+    result["cpu_seconds"] = usage.ru_utime + usage.ru_stime
+    result["coverage"] = coverage_path
     with open(log_path, errors="replace") as log:
         text = log.read()
     match = None
@@ -184,33 +198,20 @@ def soak_summary(results, known):
     return 1 if failures or not results else 0
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--build-dir", required=True)
-    parser.add_argument("--builds", nargs="+", default=["large", "small"])
-    parser.add_argument("--failed-build", action="append", default=[])
-    parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--timeout", type=int, default=300)
-    parser.add_argument("--only", default="", help="run tests whose name contains this")
-    parser.add_argument("--soak", type=int, default=0,
-                        help="run every random and use case 1 test on seeds 1 to SOAK")
-    parser.add_argument("--resume", action="store_true",
-                        help="keep the runs a stopped soak finished and run the rest")
-    parser.add_argument("--coverage-dir", default="",
-                        help="write each run's coverage data to this folder")
-    args = parser.parse_args()
-    here = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
-    args.case_dir = os.path.join(here, "tests", "cases")
-
+def collect_entries(args, here):
+    """Runs of the lists for the chosen builds, in list order."""
     # The directed, array error and case tests run on the shipped builds only, and a build
-    # such as large_nobackdoor runs what its own list names
+    # such as small_nobackdoor runs what its own list names
     shipped = [build for build in args.builds if build in SHIPPED_BUILDS]
+    suffixes = ["", "_full"] if args.full else [""]
     entries = []
     for build in args.builds:
-        entries += read_list(os.path.join(here, "tests", f"list_{build}.txt"), [build])
+        for suffix in suffixes:
+            entries += read_list(os.path.join(here, "tests", f"list_{build}{suffix}.txt"), [build])
     for folder in ("directed", "ecc", "reconfig"):
-        entries += [entry for entry in read_list(os.path.join(here, "tests", folder, "list.txt"),
-                                                 shipped) if entry[0] in args.builds]
+        for suffix in suffixes:
+            path = os.path.join(here, "tests", folder, f"list{suffix}.txt")
+            entries += [entry for entry in read_list(path, shipped) if entry[0] in args.builds]
     for path in sorted(glob.glob(os.path.join(args.case_dir, "*.case"))):
         name = "case_" + os.path.splitext(os.path.basename(path))[0]
         entries += [(build, name, 1, ()) for build in shipped]
@@ -224,7 +225,98 @@ def main():
                    for seed in range(1, args.soak + 1) for build, name in names]
     if args.only:
         entries = [entry for entry in entries if args.only in entry[1]]
+    return entries
+
+
+def result_path(args, build, stem):
+    return os.path.join(args.build_dir, build, "results", f"{stem}.json")
+
+
+def read_result(args, entry):
+    """Result file of one run, or a failed result saying why there is none."""
+    build, name, seed, plusargs = entry
+    stem = run_stem(name, seed, plusargs)
+    try:
+        with open(result_path(args, build, stem)) as handle:
+            result = json.load(handle)
+        result["plusargs"] = tuple(result["plusargs"])
+        return result
+    except (OSError, ValueError, KeyError):
+        build_log = os.path.join(args.build_dir, f"build-{build}.log")
+        binary = os.path.join(args.build_dir, build, "Vfl2_tb")
+        note = "no result" if os.path.exists(binary) else f"build failed, see {build_log}"
+        return {"build": build, "name": name, "seed": seed, "plusargs": plusargs,
+                "cycles": "-", "transactions": "-", "errors": "-", "passed": False,
+                "note": note, "seconds": 0.0}
+
+
+def run_by_stem(args, entries, target):
+    """Runs the entry named <build>/<stem> and writes its result file."""
+    build, _, stem = target.partition("/")
+    matches = [entry for entry in entries
+               if entry[0] == build and run_stem(entry[1], entry[2], entry[3]) == stem]
+    if not matches:
+        print(f"no listed run {target}")
+        return 1
+    result = run_one(args, *matches[0])
+    path = result_path(args, build, stem)
+    os.makedirs(os.path.dirname(path), exist_ok=True)
+    with open(path + ".tmp", "w") as handle:
+        json.dump(result, handle)
+    os.replace(path + ".tmp", path)
+    verdict = "PASS" if result["passed"] else f"FAIL {result['note']}"
+    print(f"{run_label(result['name'], result['plusargs'])} {build}: {verdict} "
+          f"({result['seconds']:.0f} s)")
+    return 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build-dir", required=True)
+    parser.add_argument("--builds", nargs="+", default=["large", "small"])
+    parser.add_argument("--failed-build", action="append", default=[])
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--timeout", type=int, default=300)
+    parser.add_argument("--only", default="", help="run tests whose name contains this")
+    parser.add_argument("--full", action="store_true",
+                        help="add the runs of the *_full lists, which CI leaves out")
+    parser.add_argument("--soak", type=int, default=0,
+                        help="run every random and use case 1 test on seeds 1 to SOAK")
+    parser.add_argument("--resume", action="store_true",
+                        help="keep the runs a stopped soak finished and run the rest")
+    parser.add_argument("--coverage-dir", default="",
+                        help="write each run's coverage data to this folder")
+    parser.add_argument("--coverage-builds", nargs="*", default=[],
+                        help="builds compiled with coverage counters, whose runs write "
+                             "their data under <build>/coverage")
+    parser.add_argument("--list", action="store_true",
+                        help="print <build>/<stem> of every run and stop")
+    parser.add_argument("--run", metavar="BUILD/STEM",
+                        help="run one listed test and write its result file")
+    parser.add_argument("--report", action="store_true",
+                        help="print the table from the result files of an earlier --run")
+    parser.add_argument("--manifest", metavar="PATH",
+                        help="write build, test, seed and data file of every coverage run")
+    args = parser.parse_args()
+    here = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+    args.case_dir = os.path.join(here, "tests", "cases")
+
+    entries = collect_entries(args, here)
     known = read_known(os.path.join(here, "known_issues.txt"))
+
+    if args.list:
+        for build, name, seed, plusargs in entries:
+            print(f"{build}/{run_stem(name, seed, plusargs)}")
+        return 0
+    if args.run:
+        return run_by_stem(args, entries, args.run)
+    if args.manifest:
+        with open(args.manifest, "w") as manifest:
+            for build, name, seed, plusargs in entries:
+                path = coverage_file(args, build, run_stem(name, seed, plusargs))
+                if path:
+                    manifest.write(f"{build} {name} {seed} {path}\n")
+        return 0
 
     progress = None
     finished = []
@@ -244,8 +336,11 @@ def main():
             progress.flush()
         return result
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(run_logged, entries))
+    if args.report:
+        results = [read_result(args, entry) for entry in entries]
+    else:
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            results = list(pool.map(run_logged, entries))
 
     if args.soak:
         return soak_summary(finished + results, known)
@@ -277,7 +372,9 @@ def main():
               f"{result['seed']:>5} "
               f"{result['cycles']:>8} {result['transactions']:>7} {result['errors']:>6} "
               f"{result['seconds']:5.0f}  {verdict}")
-    print(f"\n{len(results)} tests, {failures} unexpected failures")
+    cpu = sum(result.get("cpu_seconds", 0.0) for result in results)
+    print(f"\n{len(results)} tests, {failures} unexpected failures, "
+          f"{cpu / 60:.1f} min of simulator CPU time")
     return 1 if failures or not results else 0
 
 
