@@ -16,21 +16,26 @@ export TMPDIR := /tmp
 
 $(shell mkdir -p $(BUILD_DIR)/unit-logs)
 
-.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top soak model synth perf-latency perf-bandwidth perf-stream perf-commit perf-retire mutants coverage formal formal-walk formal-walk-state formal-unbounded help
+.PHONY: all ci lint lint-verilator lint-slang elab test test-unit test-top test-full top-runs bank-runs soak model synth perf-latency perf-bandwidth perf-stream perf-commit perf-retire mutants coverage formal formal-walk formal-walk-state formal-unbounded help
 
 all: lint elab test
 
+# Every check of CI. Its parallelism comes from the job server of the calling make.
+ci: lint elab test coverage mutants
+
 help:
+	@echo "make ci     every check that CI runs: lint, elab, test, coverage and mutants"
 	@echo "make lint   Verilator -Wall and slang on the large and small builds"
 	@echo "make elab   Yosys elaboration checks (latches, loops, undriven, multiple drivers)"
-	@echo "make test   unit and top-level tests"
+	@echo "make test   unit and top-level tests of the CI lists"
+	@echo "make test-full       every unit and top-level test, the runs that CI leaves out included"
 	@echo "make perf-latency    unloaded read-hit latency (limit 6 cycles)"
 	@echo "make perf-bandwidth  four-core hit bandwidth, large build (limit 85%)"
 	@echo "make perf-stream     streaming-miss throughput, large build"
 	@echo "make perf-commit     extra read latency from commits, on miss traffic and on traffic they cannot change (limit 16 cycles)"
 	@echo "make perf-retire     way retirement time and bandwidth loss under traffic, large build"
-	@echo "make mutants         planted one-line faults against their tests"
-	@echo "make coverage        line, branch and cover point coverage of the RTL over every top-level test"
+	@echo "make mutants         planted one-line faults against their tests, and the equivalence proofs"
+	@echo "make coverage        line, branch and cover point coverage of the RTL over the CI runs"
 	@echo "make soak   every random and use case 1 test on 20 seeds, both builds (not part of CI)"
 	@echo "make model  Murphi protocol models (not part of CI)"
 	@echo "make formal SymbiYosys proofs of the coherence invariants on the formal build (not part of CI)"
@@ -39,67 +44,99 @@ help:
 	@echo "make formal-unbounded PDR attempts at single writer and inclusion (do not close yet)"
 	@echo "make synth  full-size synthesis of the large build and slow-corner timing (not part of CI)"
 
+# Lint and elaboration, one target per build so that they run side by side
 lint: lint-verilator lint-slang
 
-lint-verilator:
-	@for build in $(SHIPPED_BUILDS); do \
-	  echo "verilator lint: $$build"; \
-	  verilator $(VERILATOR_LINT_FLAGS) -F rtl/fl2_$$build.f -F $(SRAM_MODELS); \
-	done
+lint-verilator: $(addprefix lint-verilator-,$(SHIPPED_BUILDS))
 
-lint-slang:
-	@for build in $(SHIPPED_BUILDS); do \
-	  echo "slang lint: $$build"; \
-	  slang $(SLANG_FLAGS) -F rtl/fl2_$$build.f -F $(SRAM_MODELS); \
-	done
+lint-slang: $(addprefix lint-slang-,$(SHIPPED_BUILDS))
 
-elab:
+$(addprefix lint-verilator-,$(SHIPPED_BUILDS)): lint-verilator-%:
+	@echo "verilator lint: $*"
+	@verilator $(VERILATOR_LINT_FLAGS) -F rtl/fl2_$*.f -F $(SRAM_MODELS)
+
+$(addprefix lint-slang-,$(SHIPPED_BUILDS)): lint-slang-%:
+	@echo "slang lint: $*"
+	@slang $(SLANG_FLAGS) -F rtl/fl2_$*.f -F $(SRAM_MODELS)
+
+elab: $(addprefix elab-,$(SHIPPED_BUILDS))
+
+$(addprefix elab-,$(SHIPPED_BUILDS)): elab-%:
 	@mkdir -p $(BUILD_DIR)/elab
-	@for build in $(SHIPPED_BUILDS); do \
-	  echo "yosys elab: $$build"; \
-	  SRAM_LIB_DIR=$(SRAM_LIB_DIR) FL2_BUILD=$$build ELAB_OUT=$(BUILD_DIR)/elab \
-	    yosys -q -l $(BUILD_DIR)/elab/$$build.log -c syn/elab.tcl; \
-	done
+	@echo "yosys elab: $*"
+	@SRAM_LIB_DIR=$(SRAM_LIB_DIR) FL2_BUILD=$* ELAB_OUT=$(BUILD_DIR)/elab \
+	  yosys -q -l $(BUILD_DIR)/elab/$*.log -c syn/elab.tcl
 
 test: test-unit test-top
 
 UNIT_DIRS := $(sort $(patsubst %/Makefile,%,$(wildcard dv/unit/*/Makefile)))
-JOBS ?= $(shell nproc)
 
-# Every unit runs even when one fails, so one report shows them all
-test-unit:
-	@$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target $(addprefix run-,$(UNIT_DIRS))
+# Every unit runs even when one fails, so one report shows them all. The units are
+# sub-makes of this one and share its job server.
+test-unit: $(addprefix run-,$(UNIT_DIRS))
 
-$(addprefix run-,$(UNIT_DIRS)): run-%:
+$(addprefix run-,$(filter-out dv/unit/bank,$(UNIT_DIRS))): run-%:
 	@$(MAKE) --no-print-directory -C $* test > $(BUILD_DIR)/unit-logs/$(notdir $*).log 2>&1 \
 	  && echo "unit $(notdir $*): PASS" \
 	  || { echo "unit $(notdir $*): FAIL, log $(BUILD_DIR)/unit-logs/$(notdir $*).log"; \
 	       tail -30 $(BUILD_DIR)/unit-logs/$(notdir $*).log; exit 1; }
 
-test-top:
-	$(MAKE) --no-print-directory -C dv test
+# The runs of the bank unit tests and of the top-level lists are targets of their own,
+# because make coverage reads the data they leave
+run-dv/unit/bank: bank-runs
+	@$(MAKE) --no-print-directory -C dv/unit/bank report > $(BUILD_DIR)/unit-logs/bank.log 2>&1 \
+	  && echo "unit bank: PASS" \
+	  || { echo "unit bank: FAIL, log $(BUILD_DIR)/unit-logs/bank.log"; \
+	       grep -v '^PASS' $(BUILD_DIR)/unit-logs/bank.log | tail -30; exit 1; }
+
+# A build that fails leaves its runs without a result, which the reports count as failed
+bank-runs:
+	@$(MAKE) --no-print-directory -C dv/unit/bank clean-results
+	@$(MAKE) --no-print-directory -k -C dv/unit/bank runs > $(BUILD_DIR)/unit-logs/bank-runs.log 2>&1 \
+	  || { echo "bank unit runs incomplete, log $(BUILD_DIR)/unit-logs/bank-runs.log"; \
+	       tail -30 $(BUILD_DIR)/unit-logs/bank-runs.log; }
+
+test-top: top-runs
+	$(MAKE) --no-print-directory -C dv report
+
+top-runs:
+	@$(MAKE) --no-print-directory -C dv clean-results
+	@$(MAKE) --no-print-directory -k -C dv runs || echo "top-level runs incomplete"
+
+# Every test, the runs that CI leaves out included, one unit after another
+test-full:
+	@failed=0; \
+	for unit in $(filter-out dv/unit/bank,$(UNIT_DIRS)); do \
+	  $(MAKE) --no-print-directory -C $$unit test > $(BUILD_DIR)/unit-logs/$$(basename $$unit).log 2>&1 \
+	    && echo "unit $$(basename $$unit): PASS" \
+	    || { echo "unit $$(basename $$unit): FAIL"; failed=1; }; \
+	done; \
+	$(MAKE) --no-print-directory -C dv/unit/bank test-full || failed=1; \
+	$(MAKE) --no-print-directory -C dv test-full || failed=1; \
+	exit $$failed
 
 perf-latency:
-	$(MAKE) --no-print-directory -C dv test ONLY=test_hit_latency
+	$(MAKE) --no-print-directory -C dv test ONLY=test_hit_latency FULL=1
 
 perf-bandwidth:
-	$(MAKE) --no-print-directory -C dv test ONLY=test_hit_bandwidth
+	$(MAKE) --no-print-directory -C dv test ONLY=test_hit_bandwidth FULL=1
 
 perf-stream:
-	$(MAKE) --no-print-directory -C dv test ONLY=test_stream_miss
+	$(MAKE) --no-print-directory -C dv test ONLY=test_stream_miss FULL=1
 
 # Both test_commit_stall and test_commit_stall_same_traffic
 perf-commit:
-	$(MAKE) --no-print-directory -C dv test ONLY=test_commit_stall
+	$(MAKE) --no-print-directory -C dv test ONLY=test_commit_stall FULL=1
 
 perf-retire:
-	$(MAKE) --no-print-directory -C dv test ONLY=test_retire_traffic
+	$(MAKE) --no-print-directory -C dv test ONLY=test_retire_traffic FULL=1
 
 mutants:
 	$(MAKE) --no-print-directory -C dv/mutants mutants
 
-coverage:
-	$(MAKE) --no-print-directory -C dv coverage
+# The report over the data of the CI runs, which make coverage alone builds and runs too
+coverage: top-runs bank-runs
+	$(MAKE) --no-print-directory -C dv coverage-report
 
 soak:
 	$(MAKE) --no-print-directory -C dv soak
