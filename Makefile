@@ -14,6 +14,9 @@ SLANG_FLAGS := --top fl2_top --error-limit=50
 
 export TMPDIR := /tmp
 
+# Wall and CPU time of a recipe line and of everything it starts, for the CI log
+TIMED = TIMEFORMAT="time $@: %R s wall, %U s user, %S s system"; time
+
 $(shell mkdir -p $(BUILD_DIR)/unit-logs)
 
 .PHONY: all ci lint lint-verilator lint-slang elab test test-unit test-top test-full top-runs bank-runs soak model synth perf-latency perf-bandwidth perf-stream perf-commit perf-retire mutants coverage formal formal-walk formal-walk-state formal-unbounded help
@@ -53,19 +56,19 @@ lint-slang: $(addprefix lint-slang-,$(SHIPPED_BUILDS))
 
 $(addprefix lint-verilator-,$(SHIPPED_BUILDS)): lint-verilator-%:
 	@echo "verilator lint: $*"
-	@verilator $(VERILATOR_LINT_FLAGS) -F rtl/fl2_$*.f -F $(SRAM_MODELS)
+	@$(TIMED) verilator $(VERILATOR_LINT_FLAGS) -F rtl/fl2_$*.f -F $(SRAM_MODELS)
 
 $(addprefix lint-slang-,$(SHIPPED_BUILDS)): lint-slang-%:
 	@echo "slang lint: $*"
-	@slang $(SLANG_FLAGS) -F rtl/fl2_$*.f -F $(SRAM_MODELS)
+	@$(TIMED) slang $(SLANG_FLAGS) -F rtl/fl2_$*.f -F $(SRAM_MODELS)
 
 elab: $(addprefix elab-,$(SHIPPED_BUILDS))
 
 $(addprefix elab-,$(SHIPPED_BUILDS)): elab-%:
 	@mkdir -p $(BUILD_DIR)/elab
 	@echo "yosys elab: $*"
-	@SRAM_LIB_DIR=$(SRAM_LIB_DIR) FL2_BUILD=$* ELAB_OUT=$(BUILD_DIR)/elab \
-	  yosys -q -l $(BUILD_DIR)/elab/$*.log -c syn/elab.tcl
+	@export SRAM_LIB_DIR=$(SRAM_LIB_DIR) FL2_BUILD=$* ELAB_OUT=$(BUILD_DIR)/elab; \
+	  $(TIMED) yosys -q -l $(BUILD_DIR)/elab/$*.log -c syn/elab.tcl
 
 test: test-unit test-top
 
@@ -76,7 +79,7 @@ UNIT_DIRS := $(sort $(patsubst %/Makefile,%,$(wildcard dv/unit/*/Makefile)))
 test-unit: $(addprefix run-,$(UNIT_DIRS))
 
 $(addprefix run-,$(filter-out dv/unit/bank,$(UNIT_DIRS))): run-%:
-	@$(MAKE) --no-print-directory -C $* test > $(BUILD_DIR)/unit-logs/$(notdir $*).log 2>&1 \
+	@$(TIMED) $(MAKE) --no-print-directory -C $* test > $(BUILD_DIR)/unit-logs/$(notdir $*).log 2>&1 \
 	  && echo "unit $(notdir $*): PASS" \
 	  || { echo "unit $(notdir $*): FAIL, log $(BUILD_DIR)/unit-logs/$(notdir $*).log"; \
 	       tail -30 $(BUILD_DIR)/unit-logs/$(notdir $*).log; exit 1; }
@@ -92,7 +95,8 @@ run-dv/unit/bank: bank-runs
 # A build that fails leaves its runs without a result, which the reports count as failed
 bank-runs:
 	@$(MAKE) --no-print-directory -C dv/unit/bank clean-results
-	@$(MAKE) --no-print-directory -k -C dv/unit/bank runs > $(BUILD_DIR)/unit-logs/bank-runs.log 2>&1 \
+	@$(TIMED) $(MAKE) --no-print-directory -k -C dv/unit/bank runs \
+	  > $(BUILD_DIR)/unit-logs/bank-runs.log 2>&1 \
 	  || { echo "bank unit runs incomplete, log $(BUILD_DIR)/unit-logs/bank-runs.log"; \
 	       tail -30 $(BUILD_DIR)/unit-logs/bank-runs.log; }
 
@@ -101,7 +105,7 @@ test-top: top-runs
 
 top-runs:
 	@$(MAKE) --no-print-directory -C dv clean-results
-	@$(MAKE) --no-print-directory -k -C dv runs || echo "top-level runs incomplete"
+	@$(TIMED) $(MAKE) --no-print-directory -k -C dv runs || echo "top-level runs incomplete"
 
 # Every test, the runs that CI leaves out included, one unit after another
 test-full:
@@ -132,11 +136,11 @@ perf-retire:
 	$(MAKE) --no-print-directory -C dv test ONLY=test_retire_traffic FULL=1
 
 mutants:
-	$(MAKE) --no-print-directory -C dv/mutants mutants
+	@$(TIMED) $(MAKE) --no-print-directory -C dv/mutants mutants
 
 # The report over the data of the CI runs, which make coverage alone builds and runs too
 coverage: top-runs bank-runs
-	$(MAKE) --no-print-directory -C dv coverage-report
+	@$(TIMED) $(MAKE) --no-print-directory -C dv coverage-report
 
 soak:
 	$(MAKE) --no-print-directory -C dv soak

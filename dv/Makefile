@@ -97,13 +97,12 @@ $(foreach build,$(FULL_BUILDS),$(eval $(call build_rules,$(build))))
 $(BUILD_DIR)/%/Vfl2_tb: $(SOURCES)
 	@mkdir -p $(BUILD_DIR)/$*
 	@echo "verilator: $* build, log $(BUILD_DIR)/build-$*.log"
-	@start=$$(date +%s); \
+	@TIMEFORMAT="verilated $*: %R s wall, %U s user, %S s system"; time \
 	$(VERILATOR) $(VERILATOR_FLAGS) $(FLAGS_$*) -Mdir $(BUILD_DIR)/$* -o Vfl2_tb \
 	  -F $(ROOT)/rtl/fl2_$(FILE_LIST_$*).f $(TB_FILES) > $(BUILD_DIR)/build-$*.log 2>&1 || \
 	  { grep -m 20 '%Error' $(BUILD_DIR)/build-$*.log || tail -20 $(BUILD_DIR)/build-$*.log; \
-	    exit 1; }; \
-	echo "verilated $* in $$(( $$(date +%s) - start )) s"
-	@start=$$(date +%s); \
+	    exit 1; }
+	@TIMEFORMAT="compiled $*: %R s wall, %U s user, %S s system"; time { \
 	first=$$(cd $(BUILD_DIR)/$* && sed -n '/^VM_CLASSES_FAST/,/^$$/p' Vfl2_tb_classes.mk | \
 	  grep -v vm_classes | grep -o 'Vfl2_tb_[A-Za-z0-9_]*' | xargs -r -I{} stat -c '%s {}.o' {}.cpp | \
 	  sort -rn | cut -d' ' -f2); \
@@ -113,8 +112,7 @@ $(BUILD_DIR)/%/Vfl2_tb: $(SOURCES)
 	    $$goals >> $(BUILD_DIR)/build-$*.log 2>&1 || \
 	    { grep -m 20 -i 'error' $(BUILD_DIR)/build-$*.log || tail -20 $(BUILD_DIR)/build-$*.log; \
 	      exit 1; }; \
-	done; \
-	echo "compiled $* in $$(( $$(date +%s) - start )) s"
+	done; }
 
 # Every random and use case 1 test on seeds 1 to SOAK_SEEDS, outside CI
 soak:
