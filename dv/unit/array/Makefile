@@ -16,7 +16,8 @@ SOURCES := $(ROOT)/rtl/fl2_pkg.sv $(ROOT)/rtl/if/fl2_array_if.sv \
   -F $(ROOT)/dv/models/sram/sram.f -F $(ROOT)/rtl/mem/mem.f -F $(ROOT)/rtl/array/array.f \
   -F $(ROOT)/rtl/array/sva.f $(abspath fl2_array_tb.sv)
 
-# The C++ is compiled without optimisation and is a sub-make on the caller's job server
+# The C++ is compiled without optimisation, in two files, and is a sub-make on the caller's job
+# server
 CXX_OPT ?= -O0
 DEPENDS := $(shell find $(ROOT)/rtl $(ROOT)/dv/models -name '*.sv' -o -name '*.f' -o -name '*.vlt') \
   $(wildcard *.sv)
@@ -32,7 +33,7 @@ $(addprefix build-,$(BUILDS)): build-%: $(BUILD)/%/fl2_array_tb
 
 $(BUILD)/%/fl2_array_tb: $(DEPENDS)
 	@mkdir -p $(BUILD)/$*
-	verilator --main --exe --timing --assert -Wall -Wno-fatal \
+	verilator --main --exe --output-groups 2 --timing --assert -Wall -Wno-fatal \
 	  --x-initial unique --x-assign unique +define+FL2_SRAM_BACKDOOR $(define_$*) \
 	  $(ROOT)/rtl/lint/verilator.vlt $(SOURCES) \
 	  --top-module fl2_array_tb -Mdir $(BUILD)/$* -o fl2_array_tb

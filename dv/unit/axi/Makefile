@@ -15,7 +15,8 @@ define_formal := +define+FL2_CFG_FORMAL
 SOURCES := $(ROOT)/rtl/fl2_pkg.sv $(ROOT)/rtl/if/fl2_mem_bus_if.sv $(ROOT)/rtl/if/fl2_axi_if.sv \
   -F $(ROOT)/rtl/axi/axi.f -F $(ROOT)/rtl/axi/sva.f $(abspath fl2_axi_master_tb.sv)
 
-# The C++ is compiled without optimisation and is a sub-make on the caller's job server
+# The C++ is compiled without optimisation, in two files, and is a sub-make on the caller's job
+# server
 CXX_OPT ?= -O0
 DEPENDS := $(shell find $(ROOT)/rtl $(ROOT)/dv/models -name '*.sv' -o -name '*.f' -o -name '*.vlt') \
   $(wildcard *.sv)
@@ -31,7 +32,7 @@ $(addprefix build-,$(BUILDS)): build-%: $(BUILD)/%/fl2_axi_master_tb
 
 $(BUILD)/%/fl2_axi_master_tb: $(DEPENDS)
 	@mkdir -p $(BUILD)/$*
-	verilator --main --exe --timing --assert -Wall -Wno-fatal \
+	verilator --main --exe --output-groups 2 --timing --assert -Wall -Wno-fatal \
 	  --x-initial unique --x-assign unique $(define_$*) \
 	  $(ROOT)/rtl/lint/verilator.vlt $(SOURCES) \
 	  --top-module fl2_axi_master_tb -Mdir $(BUILD)/$* -o fl2_axi_master_tb

@@ -17,7 +17,8 @@ SOURCES := $(ROOT)/rtl/fl2_pkg.sv $(ROOT)/rtl/bank/fl2_bank_pkg.sv \
   $(addprefix $(ROOT)/rtl/bank/,fl2_lost_list_sva.sv fl2_err_queue_sva.sv fl2_scrubber_sva.sv) \
   $(abspath fl2_errors_tb.sv)
 
-# The C++ is compiled without optimisation and is a sub-make on the caller's job server
+# The C++ is compiled without optimisation, in two files, and is a sub-make on the caller's job
+# server
 CXX_OPT ?= -O0
 DEPENDS := $(shell find $(ROOT)/rtl $(ROOT)/dv/models -name '*.sv' -o -name '*.f' -o -name '*.vlt') \
   $(wildcard *.sv)
@@ -33,7 +34,7 @@ $(addprefix build-,$(BUILDS)): build-%: $(BUILD)/%/fl2_errors_tb
 
 $(BUILD)/%/fl2_errors_tb: $(DEPENDS)
 	@mkdir -p $(BUILD)/$*
-	verilator --main --exe --timing --assert -Wall -Wno-fatal \
+	verilator --main --exe --output-groups 2 --timing --assert -Wall -Wno-fatal \
 	  --x-initial unique --x-assign unique $(define_$*) \
 	  $(ROOT)/rtl/lint/verilator.vlt $(SOURCES) \
 	  --top-module fl2_errors_tb -Mdir $(BUILD)/$* -o fl2_errors_tb

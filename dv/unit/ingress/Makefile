@@ -18,7 +18,8 @@ SOURCES := $(ROOT)/rtl/fl2_pkg.sv $(wildcard $(ROOT)/rtl/if/*.sv) \
   -F $(ROOT)/rtl/ingress/sva.f -F $(ROOT)/rtl/snoop/sva.f \
   $(abspath fl2_ingress_tb_bank.sv fl2_ingress_tb.sv)
 
-# The C++ is compiled without optimisation and is a sub-make on the caller's job server
+# The C++ is compiled without optimisation, in two files, and is a sub-make on the caller's job
+# server
 CXX_OPT ?= -O0
 DEPENDS := $(shell find $(ROOT)/rtl $(ROOT)/dv/models -name '*.sv' -o -name '*.f' -o -name '*.vlt') \
   $(wildcard *.sv)
@@ -37,7 +38,7 @@ $(addprefix build-,$(CONFIGS)): build-%: $(BUILD)/%/fl2_ingress_tb
 
 $(BUILD)/%/fl2_ingress_tb: $(DEPENDS)
 	@mkdir -p $(BUILD)/$*
-	verilator --main --exe --timing -Wall -Wno-fatal --assert \
+	verilator --main --exe --output-groups 2 --timing -Wall -Wno-fatal --assert \
 	  --x-initial unique --x-assign unique $(define_$*) \
 	  $(ROOT)/rtl/lint/verilator.vlt $(SOURCES) \
 	  --top-module fl2_ingress_tb -Mdir $(BUILD)/$* -o fl2_ingress_tb > $(BUILD)/$*/build.log 2>&1 \

@@ -10,7 +10,8 @@ SEED ?= 1
 SOURCES := -F $(ROOT)/dv/models/sram/sram.f -F $(ROOT)/rtl/mem/mem.f \
   $(abspath fl2_sram_check_1p.sv fl2_sram_check_2p.sv fl2_sram_tb.sv)
 
-# The C++ is compiled without optimisation and is a sub-make on the caller's job server
+# The C++ is compiled without optimisation, in two files, and is a sub-make on the caller's job
+# server
 CXX_OPT ?= -O0
 DEPENDS := $(shell find $(ROOT)/rtl $(ROOT)/dv/models -name '*.sv' -o -name '*.f' -o -name '*.vlt') \
   $(wildcard *.sv)
@@ -24,7 +25,7 @@ build: $(BUILD)/fl2_sram_tb
 
 $(BUILD)/fl2_sram_tb: $(DEPENDS)
 	@mkdir -p $(BUILD)
-	verilator --main --exe --timing -Wall -Wno-fatal --assert \
+	verilator --main --exe --output-groups 2 --timing -Wall -Wno-fatal --assert \
 	  --x-initial unique --x-assign unique +define+FL2_SRAM_BACKDOOR \
 	  $(ROOT)/rtl/lint/verilator.vlt $(SOURCES) \
 	  --top-module fl2_sram_tb -Mdir $(BUILD) -o fl2_sram_tb
