@@ -110,9 +110,15 @@ def mutated_copy(row, destination):
     return None
 
 
+def log_text(log_path, after):
+    """The log from a byte offset on."""
+    with open(log_path, "rb") as log:
+        log.seek(after)
+        return log.read().decode(errors="replace")
+
+
 def first_check_message(log_path, after):
-    with open(log_path, errors="replace") as log:
-        text = log.read()[after:]
+    text = log_text(log_path, after)
     for line in text.splitlines():
         if CHECK_MESSAGE.search(line):
             return line.strip()[:90]
@@ -143,8 +149,8 @@ def run_mutant(row, timeout, keep):
             run_start = log.tell()
             status = run_logged(test, log, start + timeout)
             log.flush()
-            passed = status == 0 and (row["test"].count(":") == 0 or
-                                      "TEST PASSED" in Path(log_path).read_text()[run_start:])
+            passed = status == 0 and (":" not in row["test"] or
+                                      "TEST PASSED" in log_text(log_path, run_start))
             result = "time-out" if status is None else "survived" if passed else "killed"
         log.write(f"result: {result}\n")
     note = f"build/mutants/{row['id']}.log"
