@@ -23,8 +23,9 @@ $(shell mkdir -p $(BUILD_DIR)/unit-logs)
 
 all: lint elab test
 
-# Every check of CI. Its parallelism comes from the job server of the calling make.
-ci: lint elab test coverage mutants
+# Every check of CI. Its parallelism comes from the job server of the calling make. The
+# top-level runs come first, because the large testbench build is the longest chain.
+ci: top-runs test coverage mutants lint elab
 
 help:
 	@echo "make ci     every check that CI runs: lint, elab, test, coverage and mutants"

@@ -305,7 +305,11 @@ def main():
     known = read_known(os.path.join(here, "known_issues.txt"))
 
     if args.list:
-        for build, name, seed, plusargs in entries:
+        # Make starts the runs in this order, so the longer directed tests go first and the
+        # random tests fill the gaps after them
+        def rank(entry):
+            return (0 if entry[1].startswith("test_") else 1, args.builds.index(entry[0]))
+        for build, name, seed, plusargs in sorted(entries, key=rank):
             print(f"{build}/{run_stem(name, seed, plusargs)}")
         return 0
     if args.run:
