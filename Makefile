@@ -140,7 +140,7 @@ mutants:
 	@$(TIMED) $(MAKE) --no-print-directory -C dv/mutants mutants
 
 # The report over the data of the CI runs, which make coverage alone builds and runs too
-coverage: top-runs bank-runs
+coverage: top-runs bank-runs run-dv/unit/ingress
 	@$(TIMED) $(MAKE) --no-print-directory -C dv coverage-report
 
 soak:

@@ -58,7 +58,7 @@ SOAK_SEEDS ?= 20
 SOAK_BUILDS := large small
 SOAK_RESUME ?=
 
-# Coverage: the runs of the shipped builds and of the bank unit tests
+# Coverage: the runs of the shipped builds and of the bank and ingress unit tests
 COVERAGE_DIR ?= $(ROOT)/build/coverage
 
 .PHONY: test test-full runs report coverage coverage-report soak clean-results \
@@ -122,12 +122,14 @@ soak:
 	  --builds $(SOAK_BUILDS) --soak $(SOAK_SEEDS) --only "$(ONLY)" $(if $(SOAK_RESUME),--resume) \
 	  --coverage-builds $(COVERAGE_BUILDS)
 
-# The runs of the CI lists on the shipped builds and the bank unit tests, then the report.
+# The runs of the CI lists on the shipped builds and the bank and ingress unit tests, then
+# the report.
 # Test verdicts are make test's business, so a failing test still adds its coverage.
 coverage:
 	@$(MAKE) --no-print-directory clean-results
 	@$(MAKE) --no-print-directory runs BUILDS="$(COVERAGE_BUILDS)"
 	@$(MAKE) --no-print-directory -C unit/bank runs
+	@$(MAKE) --no-print-directory -C unit/ingress test
 	@$(MAKE) --no-print-directory coverage-report
 
 # The report over the data that earlier runs left. A run without data, a file that
@@ -137,11 +139,13 @@ coverage-report:
 	@rm -f $(COVERAGE_DIR)/merged.dat
 	@$(RUN_TESTS) --builds $(COVERAGE_BUILDS) --manifest $(COVERAGE_DIR)/runs-top.txt
 	@$(MAKE) --no-print-directory -C unit/bank manifest MANIFEST=$(COVERAGE_DIR)/runs-bank.txt
-	@cut -d' ' -f4 $(COVERAGE_DIR)/runs-top.txt $(COVERAGE_DIR)/runs-bank.txt | \
+	@$(MAKE) --no-print-directory -C unit/ingress manifest MANIFEST=$(COVERAGE_DIR)/runs-ingress.txt
+	@cut -d' ' -f4 $(COVERAGE_DIR)/runs-*.txt | \
 	  while read -r file; do [ ! -e "$$file" ] || echo "$$file"; done > $(COVERAGE_DIR)/files.lst
 	@xargs -a $(COVERAGE_DIR)/files.lst verilator_coverage --write $(COVERAGE_DIR)/merged.dat \
 	  > $(COVERAGE_DIR)/merge.log 2>&1 || { cat $(COVERAGE_DIR)/merge.log; exit 1; }
 	python3 coverage/report.py --root $(ROOT) --data $(COVERAGE_DIR)/merged.dat \
 	  --runs $(COVERAGE_DIR)/runs-top.txt $(COVERAGE_DIR)/runs-bank.txt \
+	  $(COVERAGE_DIR)/runs-ingress.txt \
 	  --exclusions coverage/exclusions.tsv \
 	  --plan $(ROOT)/doc/test_plan.rst --details $(COVERAGE_DIR)/files.txt

@@ -57,13 +57,12 @@ def commands(tree, text):
     if test in UNIT_TESTS:
         directory = tree / "dv" / "unit" / test
         if build and test in RUN_TARGETS:
-            return (["make", "-C", str(directory), f"build-{build}"],
-                    ["make", "-C", str(directory), f"{RUN_TARGETS[test]}-{build}"])
+            return (["make", "-C", str(directory), f"build-{build}", "COVERAGE=0"],
+                    ["make", "-C", str(directory), f"{RUN_TARGETS[test]}-{build}", "COVERAGE=0"])
         if build:
             raise ValueError(f"unit {test} has no per-build targets")
-        extra = ["COVERAGE=0"] if test == "bank" else []
-        return (["make", "-C", str(directory), "build"] + extra,
-                ["make", "-C", str(directory), "test"] + extra)
+        return (["make", "-C", str(directory), "build", "COVERAGE=0"],
+                ["make", "-C", str(directory), "test", "COVERAGE=0"])
     directory = tree / "dv"
     builds = [build] if build else ["large", "small"]
     return (["make", "-C", str(directory)] + [f"build-{name}" for name in builds],

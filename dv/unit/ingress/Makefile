@@ -24,22 +24,36 @@ CXX_OPT ?= -O0
 DEPENDS := $(shell find $(ROOT)/rtl $(ROOT)/dv/models -name '*.sv' -o -name '*.f' -o -name '*.vlt') \
   $(wildcard *.sv)
 
-.PHONY: test build clean $(addprefix test-,$(CONFIGS)) $(addprefix build-,$(CONFIGS))
+# The testbench carries line, branch and cover point counters, because its runs reach a
+# cover point of the read slots that no top-level run reaches, and make coverage reads their
+# data. COVERAGE=0 leaves them out (the mutant builds).
+COVERAGE ?= 1
+COVERAGE_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+COVERAGE_FILE = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(BUILD)/$*/coverage.dat)
+
+.PHONY: test build clean manifest $(addprefix test-,$(CONFIGS)) $(addprefix build-,$(CONFIGS))
 
 test: $(addprefix test-,$(CONFIGS))
 
 build: $(addprefix build-,$(CONFIGS))
 
 $(addprefix test-,$(CONFIGS)): test-%: build-%
+	@rm -f $(BUILD)/$*/coverage.dat
 	$(BUILD)/$*/fl2_ingress_tb +verilator+seed+$(SEED) +verilator+rand+reset+2 \
-	  +seed=$(SEED) +transactions=$(TRANSACTIONS)
+	  +seed=$(SEED) +transactions=$(TRANSACTIONS) $(COVERAGE_FILE)
+
+# Build, test, seed and coverage data file of every run, for the coverage report
+manifest:
+	@for config in $(CONFIGS); do \
+	  echo "ingress-$$config ingress $(SEED) $(BUILD)/$$config/coverage.dat"; \
+	done > $(MANIFEST)
 
 $(addprefix build-,$(CONFIGS)): build-%: $(BUILD)/%/fl2_ingress_tb
 
 $(BUILD)/%/fl2_ingress_tb: $(DEPENDS)
 	@mkdir -p $(BUILD)/$*
 	verilator --main --exe --output-groups 2 --timing -Wall -Wno-fatal --assert \
-	  --x-initial unique --x-assign unique $(define_$*) \
+	  --x-initial unique --x-assign unique $(define_$*) $(COVERAGE_FLAGS) \
 	  $(ROOT)/rtl/lint/verilator.vlt $(SOURCES) \
 	  --top-module fl2_ingress_tb -Mdir $(BUILD)/$* -o fl2_ingress_tb > $(BUILD)/$*/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/$*/build.log; exit 1; }
