@@ -480,27 +480,32 @@ whose figures are in the README. These have no cover points of their own.
 Coverage
 --------
 
-``make coverage`` builds the top-level testbench of the large and small
-builds with Verilator's line, branch and user coverage, runs every test of
-the top-level lists on both, then builds and runs the bank unit tests the
-same way. It merges the data with ``verilator_coverage`` and runs
-``dv/coverage/report.py``, which prints line and branch coverage per RTL unit
-(the folders under ``rtl/``) and in total, and the cover points hit and
-missed. The report fails when the total line or branch coverage is under
-90%, when a cover point named in this plan is missed or missing from the
-design, when a cover point of the design is not named here, when a run left
-no data, or when a file or line it needs is missing or cannot be parsed. Test
-verdicts are not judged here, because ``make test`` does that, so a test that
-fails for a known issue still adds its coverage.
+The top-level testbench of the large and small builds and the bank and
+ingress unit testbenches are compiled once, with Verilator's line, branch and
+user coverage, and every run of ``make test`` on them writes its coverage data.
+``make coverage`` merges the data of those runs with ``verilator_coverage`` and
+runs ``dv/coverage/report.py``, so the figures cover exactly those CI runs: the
+CI lists of the top-level tests on both builds, the bank unit tests with their
+CI seeds and the ingress unit test on its three builds. The ingress unit test
+is in because it is the only run that reaches
+``fl2_ingress_read_cov.cover_woken_at_nack`` on the current RTL. Run alone,
+``make coverage`` builds and runs them first. The report
+prints line and branch coverage per RTL unit (the folders under ``rtl/``) and in
+total, and the cover points hit and missed. It fails when the total line or
+branch coverage is under 90%, when a cover point named in this plan is missed
+or missing from the design, when a cover point of the design is not named here,
+when a run left no data, or when a file or line it needs is missing or cannot be
+parsed. Test verdicts are not judged here, because ``make test`` does that, so a
+test that fails for a known issue still adds its coverage.
 
 A line counts as covered when every Verilator line point on it was reached,
 in any instance of either build. Verilator puts line points on procedural
 statements only, so continuous assignments are not counted. Branches are the
 ``if`` and ``else`` arms, the arms of ``?:`` inside procedural code, and the
-``case`` items. The ``large_nobackdoor`` build and the unit testbenches other
-than the bank one are not part of the run. The first runs two tests that
-also run on the large build, and the top-level tests already reach every
-line of the other units.
+``case`` items. The build without the SRAM back door (``small_nobackdoor``),
+the runs that only ``make test-full`` makes and the unit testbenches other
+than the bank and ingress ones are not part of the figures. The first runs
+tests that also run on the small build with the back door.
 
 Exclusions are kept in ``dv/coverage/exclusions.tsv``, each with its reason,
 and a row that no longer matches a line fails the report.
@@ -520,16 +525,16 @@ and a row that no longer matches a line fails the report.
      - evaluated at elaboration, never run in simulation
    * - ``NUM_BANKS == 1`` arms of the AXI master's ID helpers
      - taken only by the formal build
-   * - default arms of the reconfiguration steps, the snoop queue state and
-       the MSHR staging state
+   * - default arms of the reconfiguration steps, the snoop queue state, the
+       MSHR staging state and the scrubber's refetch state
      - every encoding is named or never written, so they cannot be reached
 
 Gaps
 ----
 
-The last run (its scope is stated with the figures in the README) left these
-lines and branches unreached. None of them is excluded, because each can
-happen in the block.
+The last ``make coverage`` (its scope is stated with the figures in the README)
+left these lines and branches unreached. None of them is excluded, because each
+can happen in the block.
 
 .. list-table::
    :header-rows: 1
@@ -545,15 +550,21 @@ happen in the block.
        Evict that no longer hits, meeting a line being evicted
    * - ``fl2_bank_decide``
      - a read of a lost line by the request that held the line's reservation
+   * - ``fl2_bank_decide``, ``fl2_mshr_entries``
+     - a walker visit that keeps its line and issues no other MSHR command,
+       so that it releases the reservation it holds, and the release of the
+       last reservation of a reserved MSHR that has way waiters
    * - ``fl2_mshr_entries``, ``fl2_mshr_stage``
-     - a tag error found by a completion or merge pass, which cancels the pass
+     - a tag error found by a completion or merge pass, which cancels the pass,
+       and a merge pass that waits more than one cycle for its staged write
    * - ``fl2_scrubber``
-     - a scrub read that is due but waits for its pipeline slot
-   * - ``fl2_ingress_dispatch``, ``fl2_ingress_read``
-     - a read and a write of one line taken by a port in the same cycle, and
-       a data response arriving in the cycle its line's snoop is announced
+     - a refetch whose line is released, or whose revisit finds a tag error,
+       while its memory read is in flight
+   * - ``fl2_ingress_dispatch``
+     - a read and a write of one line taken by a port in the same cycle
    * - ``fl2_err_log``
      - an error counter reaching its maximum
    * - ``fl2_regs_err``
-     - SCRUB_INTERVAL written below its minimum, and LOST_SELECT naming a
-       bank at or above ``NUM_BANKS``, which only the small build can write
+     - SCRUB_INTERVAL written below its minimum, and LOST_ENTRY read with
+       LOST_SELECT naming a bank at or above ``NUM_BANKS``, which only the
+       small build can write
