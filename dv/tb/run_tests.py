@@ -305,10 +305,16 @@ def main():
     known = read_known(os.path.join(here, "known_issues.txt"))
 
     if args.list:
-        # Make starts the runs in this order, so the longer directed tests go first and the
-        # random tests fill the gaps after them
+        # Make starts the runs in this order: the reconfiguration and directed tests, which
+        # hold the longest runs, go first, and the random tests fill the gaps after them
+        folders = ("reconfig", "directed", "ecc")
+        folder_of = {}
+        for folder in reversed(folders):
+            for _, name, _, _ in read_list(os.path.join(here, "tests", folder, "list.txt"), ["-"]):
+                folder_of[name] = folders.index(folder)
+
         def rank(entry):
-            return (0 if entry[1].startswith("test_") else 1, args.builds.index(entry[0]))
+            return (folder_of.get(entry[1], len(folders)), args.builds.index(entry[0]))
         for build, name, seed, plusargs in sorted(entries, key=rank):
             print(f"{build}/{run_stem(name, seed, plusargs)}")
         return 0
