@@ -82,29 +82,81 @@ The specification is `doc/interface.rst`, the design is explained in
 
 ## Running the checks
 
-The test command, which CI runs through `.ci/run`, is
+CI runs `.ci/run` on a clean clone. It checks that the tools are there and runs
 
 ```
-make -k -j4 --output-sync=target lint elab test mutants
+make -k -j<jobs> --output-sync=target ci
 ```
+
+with one job per core, and no more jobs than the available memory holds at 2 GB each
+(the largest testbench compile takes 4 GB), so a two-core machine runs two jobs at a time.
+`make ci` is `lint elab test coverage mutants`. Every testbench build, test run and mutant
+row is a make target of its own, and the sub-makes, the Verilator C++ compiles and the
+mutant builds all take their jobs from the one job server. CI prints the wall and CPU time
+of each step (lines starting with `time`).
 
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the large and small builds (waivers with reasons in `rtl/lint/verilator.vlt`) |
 | `make elab` | Yosys reads the whole design and rejects latches, combinational loops, undriven and multiply driven nets |
-| `make test` | unit tests under `dv/unit/` and the top-level tests under `dv/` on both builds, fixed seeds, random initial state, assertions on, and two of them on the large build with the RAM wrappers compiled as synthesized (`large_nobackdoor`, without `FL2_SRAM_BACKDOOR`) |
+| `make test` | unit tests under `dv/unit/` and the CI lists of top-level tests under `dv/` on the large and small builds, fixed seeds, random initial state, assertions on, and two tests on the small build with the RAM wrappers compiled as synthesized (`small_nobackdoor`, without `FL2_SRAM_BACKDOOR`) |
+| `make coverage` | line and branch coverage of `rtl/` and the cover points of `doc/test_plan.rst`, over the runs of `make test` on the large and small builds and of the bank and ingress unit tests; fails under 90%, on a missed cover point or on data it cannot read (see Coverage below) |
+| `make mutants` | proves the equivalent rows, and applies each of the 26 other active planted one-line RTL faults to a copy of the RTL and runs the one test that kills it, which must fail unless the row is waived (see `dv/mutants/README.rst`) |
+| `make test-full` | every test that `make test` runs and the runs that CI leaves out (see below), run and recorded before a release |
 | `make perf-latency`, `make perf-bandwidth`, `make perf-stream` | the performance tests alone |
 | `make perf-commit`, `make perf-retire` | the top-level commit stall and way retirement measurements alone (`test_commit_stall` fails on the large build, see the known issues) |
 | `make soak` | every random and use case 1 test on seeds 1 to 20 on both builds, the bound checker watching a line picked from the seed, one summary line per test (not in CI) |
-| `make mutants` | proves the equivalent rows, then applies each of the 30 planted one-line RTL faults to a copy of the RTL and runs its test, which must fail unless the row is waived (see `dv/mutants/README.rst`) |
-| `make coverage` | line and branch coverage of `rtl/` and the cover points of `doc/test_plan.rst`, over every top-level test on the large and small builds and the bank unit tests; fails under 90% or on a cover point that is missed (not in CI, see Coverage below) |
 | `make synth` | full-size synthesis of the large build and slow-corner timing (not in CI, 19 minutes on an otherwise quiet 8-core machine) |
 | `make model` | the Murphi models of the protocol and the bank pipeline (not in CI, needs the Debian package rumur) |
 | `make formal` | the random walk of the proof harness, a bounded proof of the coherence invariants on the formal build and two reach witnesses (not in CI, about 95 minutes on a shared machine from the task times below, see Formal proofs) |
 
-`.ci/run` took 50 minutes on an 8-core machine with no other jobs running, with most of
-the time in the mutants and the top-level tests. The tools are Verilator 5.052, slang, Yosys with its slang
-frontend, OpenSTA and the IHP
+The testbenches are built once per run. The large and small top-level builds and the bank
+unit testbench carry line, branch and cover point counters, so the runs of `make test` also
+give the data of `make coverage`, which only merges it and writes the report. Every C++
+compile is made without optimisation, because the tests simulate for less time than an
+optimised compile takes.
+
+The figures below come from one `.ci/run` on a clean clone with an empty `HOME`, on an
+8-core machine shared with other builds (load 10 to 17), under `nice -n 10`, with 5 jobs
+(the memory free at the start allowed no more). That run passed in 57 minutes of wall time
+and 160 minutes of CPU time (user plus system, children included), and its 145 top-level
+runs still held the large runs of `test_first_cycle_commands` and `test_maint_ops`, which
+took 10 minutes of CPU time and have since moved to `make test-full`, so the present lists
+need about 150 minutes. The wall times of single steps are stretched by the load and by
+the steps that ran beside them, so the CPU times are the ones to compare.
+
+| step | what it holds | wall | CPU |
+|---|---|---|---|
+| `make lint` | four lint runs | 0.7 min | 0.5 min |
+| `make elab` | two Yosys runs | 1.7 min | 1.4 min |
+| `make test`, unit tests | the ten units other than the bank, each built for its builds | 9 min (ingress, the longest) | 18.1 min |
+| `make test`, bank unit | both bank testbench builds with counters and 152 runs | 16 min | 9.7 min |
+| `make test`, top level | three builds (Verilator 7.7 min and C++ 40.6 min of CPU time) and 145 runs (45.9 min) | 56 min | 94.9 min |
+| `make coverage` | merge and report over the data of the runs above | 0.3 min | 0.3 min |
+| `make mutants` | four proofs and 26 rows, each one build and one run | 12 min | 35.4 min |
+
+The large top-level build with counters is the longest chain: 3.4 minutes of Verilator
+and 18 minutes of C++ CPU time, of which one file holding the inlined tasks of
+`test_maint_ops` needs 4 GB and several minutes alone. On a quiet 8-core machine with 8
+jobs, 150 minutes of CPU time take at least 19 minutes, and the large build followed by
+its longest runs about 15, so we expect the run to finish in 25 to 30 minutes. A two-core
+machine runs the same 150 minutes of CPU time on two jobs in about 80 minutes.
+
+The SymbiYosys CI task (`make formal-ci`) is not part of `make ci` yet. As a stand-in we
+ran the `bmc` task of `dv/formal/coherence.sby` cut to a depth of 20 cycles, which passed
+in 9 minutes of wall time and 5.6 minutes of CPU time (one solver, 2.9 GB) on the same
+shared machine, so the formal step will add about 6 minutes of CPU time to the run.
+
+### What CI leaves to make test-full
+
+| runs | why they are left out of CI |
+|---|---|
+| the second runs of every random and use case 1 test with the bound checker on the line of request 90 (`dv/tests/list_*_full.txt`), on both builds and on `small_nobackdoor` | they repeat the stimulus of the first runs and reach no other line, branch or cover point |
+| the runs of directed, array error and reconfiguration tests named in `dv/tests/*/list_full.txt`, each on one build | each of them also runs in CI on the other build, and its run on this build reaches no line, branch or cover point that the CI runs miss |
+| the `large_nobackdoor` build and its three runs (`dv/tests/list_large_nobackdoor.txt`) | the small build carries the RAM wrappers compiled as synthesized in CI, and both builds map their tag and data arrays to macros |
+| random seeds 3 to 10 of the four bank unit random tests, on both builds | seeds 1 and 2 stay in CI, and the other seeds reach no coverage point that the CI runs miss |
+
+The tools are Verilator 5.052, slang, Yosys with its slang frontend, OpenSTA and the IHP
 SG13G2 PDK under `$PDK_ROOT`.
 
 ## Measured results
@@ -123,8 +175,8 @@ SG13G2 PDK under `$PDK_ROOT`.
 | bandwidth lost to the retirement, same traffic and seed without retirement | at most 15% | 8.2% (2.09 to 1.92 ACE data beats per cycle) | `make perf-retire` |
 | worst setup slack, large build, slow corner, 12.5 ns | at least 0 ns | -0.011 ns, 17 failing endpoints (not met), on main `f4405b4`, see `syn/README.rst` | `make synth` |
 | cells, flops, SRAM macros, area (large build) | none stated | 651,177 cells, 104,477 flops, 120 macros, 24.88 mm2 (main `f4405b4`) | `make synth` |
-| line coverage of `rtl/` | at least 90% | 99.8% (1,613 of 1,616 lines) | `make coverage` |
-| branch coverage of `rtl/` | at least 90% | 98.6% (1,004 of 1,018 branches) | `make coverage` |
+| line coverage of `rtl/` | at least 90% | 99.4% (1,703 of 1,714 lines) | `make coverage` |
+| branch coverage of `rtl/` | at least 90% | 98.4% (1,059 of 1,076 branches) | `make coverage` |
 | cover points of the test plan | every one hit | 140 of 140 | `make coverage` |
 
 ## Coverage
@@ -134,25 +186,20 @@ The coverage figures in the table above break down by unit as follows.
 | unit | lines | branches |
 |---|---|---|
 | array | 12 of 12 | 12 of 12 |
-| axi | 50 of 50 | 38 of 38 |
-| bank | 945 of 948 | 521 of 530 |
-| ingress | 332 of 332 | 194 of 196 |
+| axi | 53 of 53 | 40 of 40 |
+| bank | 1,029 of 1,040 | 569 of 582 |
+| ingress | 335 of 335 | 199 of 200 |
 | mem | 9 of 9 | 4 of 4 |
 | regs | 197 of 197 | 167 of 170 |
 | snoop | 68 of 68 | 68 of 68 |
 
-These figures come from the steps of `make coverage` run one at a time on a machine shared
-with other builds, and `make coverage` has not run end to end. They were measured on the RTL
-before the write-back priority and way-walker changes that landed with main at `c4098a0`,
-and have not been measured since. The large build with coverage
-counters took 19 minutes to build and its 85 top-level tests 23 minutes at three in
-parallel. That build was made before `test_maint_double_dirty` was written and before the
-per-test dispatch of the testbench landed, so the large figures do not include that test.
-The small build took 4 minutes to build with the new dispatch and its 83 tests 7 minutes,
-and the bank unit tests of both builds took 6.5 minutes with their builds. Verilator puts
-line points on procedural statements only, so continuous assignments are not counted. The
-lines and branches left uncovered, and the exclusions with their reasons, are listed in
-`doc/test_plan.rst` (Coverage and Gaps).
+These figures are those of the `make coverage` step of the run above, after the
+unreachable default arm of the scrubber refetch state was excluded. They count the 143 runs of the CI lists on the large and small
+builds, the 152 bank unit runs with random seeds 1 and 2, and the ingress unit test on its
+three builds, which is the only run that reaches `fl2_ingress_read_cov.cover_woken_at_nack`.
+Verilator puts line points on procedural statements only, so continuous assignments are not
+counted. The lines and branches left uncovered, and the exclusions with their reasons, are
+listed in `doc/test_plan.rst` (Coverage and Gaps).
 
 ## Soak result
 
@@ -187,7 +234,7 @@ same edge, pass on this commit with the default pick. They watch the same lines 
 
 Large seeds 13 to 20, small seeds 9 to 20, the directed, array error, reconfiguration and case
 tests and the `large_nobackdoor` build were not run by this soak. The second runs of the test
-lists on request 90 pass in `make test`.
+lists on request 90, which `make test-full` runs, passed on both builds in their last run.
 
 ## Formal proofs
 
@@ -251,6 +298,4 @@ but do not fail it. The other known issues are:
 | formal proofs and the current RTL | `bmc`, the reach tasks, `bmc_walk` and the walk ran on the RTL of main `f4405b4`, the PDR tasks on older RTL (see Formal proofs). None of them has run on the CR order hold and write-back AW priority changes merged after `f4405b4`. `make formal` is not part of CI and takes more than an hour on a shared machine, so an RTL change merged later is not covered until it is rerun |
 | progress bound of the formal build | 128 cycles in the Performance limits of the specification, not proved. A bounded run must go on for 128 cycles after a request to say anything, while `bmc` stops 36 cycles after reset, `bmc_walk` 24 cycles after its start state, and no unbounded engine has closed. Only the walk checks it (longest request 78 cycles) |
 | proof harness scope | the L1s use one line only, so evictions, back-invalidation, victim write-backs and way reservations are never exercised by the proofs or the walk; MakeInvalid is left out because it discards the last written value; no L1 writes the line while a WriteNoSnoop of it is outstanding; the watched byte is fixed at byte 39, the other bytes are zero and the data arrays start at zero; the proofs fix the tag of the watched line (0x965a3c) and leave only its set free, while the walk keeps the whole address random; APB is tied off and the memory never answers an error. `bmc_walk` starts from one state of one walk (seed 1), so its set and the starting memory value are those that walk drew |
-| bound checker in simulation | `fl2_coherence_sva` watches one line per run. `make test` runs every random and use case 1 entry twice, on the line of the first request and on that of request 90, and `make soak` picks the request from the seed (see Formal proofs in `doc/architecture.rst`). The directed tests watch the line of their first request only. Requests before the watch begins are not followed, so a core that already holds the line is not checked. Data and memory properties have no port-level version, because an L1 store is silent |
-| coverage run time | `make coverage` builds two testbenches with coverage counters and runs every top-level test on both, which took about 40 minutes for the large build alone on a shared machine, so it is not proposed for CI |
-| coverage figures | `make coverage` has not run end to end, and the large figures do not include `test_maint_double_dirty` (see Coverage) |
+| bound checker in simulation | `fl2_coherence_sva` watches one line per run. `make test` runs every random and use case 1 entry on the line of the first request, `make test-full` runs each a second time on the line of request 90, and `make soak` picks the request from the seed (see Formal proofs in `doc/architecture.rst`). The directed tests watch the line of their first request only. Requests before the watch begins are not followed, so a core that already holds the line is not checked. Data and memory properties have no port-level version, because an L1 store is silent |
