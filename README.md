@@ -136,11 +136,13 @@ the steps that ran beside them, so the CPU times are the ones to compare.
 | `make mutants` | four proofs and 26 rows, each one build and one run | 12 min | 35.4 min |
 
 The large top-level build with counters is the longest chain: 3.4 minutes of Verilator
-and 18 minutes of C++ CPU time, of which one file holding the inlined tasks of
-`test_maint_ops` needs 4 GB and several minutes alone. On a quiet 8-core machine with 8
-jobs, 150 minutes of CPU time take at least 19 minutes, and the large build followed by
-its longest runs about 15, so we expect the run to finish in 25 to 30 minutes. A two-core
-machine runs the same 150 minutes of CPU time on two jobs in about 80 minutes.
+and 18 minutes of C++ CPU time. One 46 MB C++ file of it holds the tasks that Verilator
+inlined into `test_maint_ops`, and its largest compile process took 4 GB. On a quiet
+8-core machine with 8 jobs, 150 minutes of CPU time take at least 19 minutes, and we
+estimate the large build and its longest run (`test_hit_bandwidth`, 3.5 minutes) at about
+15 minutes, so we expect the run to finish in 25 to 30 minutes. This is a projection, not
+a measurement. A two-core machine runs the same 150 minutes of CPU time on two jobs in
+about 80 minutes.
 
 The SymbiYosys CI task (`make formal-ci`) is not part of `make ci` yet. As a stand-in we
 ran the `bmc` task of `dv/formal/coherence.sby` cut to a depth of 20 cycles, which passed
