@@ -117,32 +117,29 @@ compile is made without optimisation, because the tests simulate for less time t
 optimised compile takes.
 
 The figures below come from one `.ci/run` on a clean clone with an empty `HOME`, on an
-8-core machine shared with other builds (load 10 to 17), under `nice -n 10`, with 5 jobs
-(the memory free at the start allowed no more). That run passed in 57 minutes of wall time
-and 160 minutes of CPU time (user plus system, children included), and its 145 top-level
-runs still held the large runs of `test_first_cycle_commands` and `test_maint_ops`, which
-took 10 minutes of CPU time and have since moved to `make test-full`, so the present lists
-need about 150 minutes. The wall times of single steps are stretched by the load and by
-the steps that ran beside them, so the CPU times are the ones to compare.
+8-core machine that other builds kept at a load of about 10, under `nice -n 10`, with 8
+jobs. It passed in 27 minutes of wall time and 135 minutes of CPU time (user plus system,
+children included). The wall times of single steps are stretched by the load and by the
+steps that ran beside them, so the CPU times are the ones to compare.
 
 | step | what it holds | wall | CPU |
 |---|---|---|---|
-| `make lint` | four lint runs | 0.7 min | 0.5 min |
-| `make elab` | two Yosys runs | 1.7 min | 1.4 min |
-| `make test`, unit tests | the ten units other than the bank, each built for its builds | 9 min (ingress, the longest) | 18.1 min |
-| `make test`, bank unit | both bank testbench builds with counters and 152 runs | 16 min | 9.7 min |
-| `make test`, top level | three builds (Verilator 7.7 min and C++ 40.6 min of CPU time) and 145 runs (45.9 min) | 56 min | 94.9 min |
-| `make coverage` | merge and report over the data of the runs above | 0.3 min | 0.3 min |
-| `make mutants` | four proofs and 26 rows, each one build and one run | 12 min | 35.4 min |
+| `make lint` | four lint runs | 0.7 min | 0.4 min |
+| `make elab` | two Yosys runs | 1.2 min | 1.2 min |
+| `make test`, unit tests | the ten units other than the bank, each built for its builds | 3.3 min (array, the longest) | 15.0 min |
+| `make test`, bank unit | both bank testbench builds with counters and 152 runs | 10 min | 7.7 min |
+| `make test`, top level | three builds (Verilator 6.3 min and C++ 36.1 min of CPU time) and 143 runs (34.1 min) | 27 min | 77.1 min |
+| `make coverage` | merge and report over the data of the runs above | 0.2 min | 0.2 min |
+| `make mutants` | four proofs and 26 rows, each one build and one run | 15 min | 33.9 min |
 
-The large top-level build with counters is the longest chain: 3.4 minutes of Verilator
-and 18 minutes of C++ CPU time. One 46 MB C++ file of it holds the tasks that Verilator
-inlined into `test_maint_ops`, and its largest compile process took 4 GB. On a quiet
-8-core machine with 8 jobs, 150 minutes of CPU time take at least 19 minutes, and we
-estimate the large build and its longest run (`test_hit_bandwidth`, 3.5 minutes) at about
-15 minutes, so we expect the run to finish in 25 to 30 minutes. This is a projection, not
-a measurement. A two-core machine runs the same 150 minutes of CPU time on two jobs in
-about 80 minutes.
+The large top-level build with counters is the longest chain: 2.8 minutes of Verilator
+and 16 minutes of C++ CPU time, which took 20 minutes of wall time in this run. One 46 MB
+C++ file of it holds the tasks that Verilator inlined into `test_maint_ops`, and its
+largest compile process took 4 GB. The run before this one, with 5 jobs at a load of 10 to
+17, took 57 minutes of wall time and 160 minutes of CPU time, because it still held the
+large runs of `test_first_cycle_commands` and `test_maint_ops` (10 minutes of CPU time)
+and the machine was busier. A two-core machine runs the same 135 minutes of CPU time on
+two jobs, which we estimate at about 75 minutes.
 
 The SymbiYosys CI task (`make formal-ci`) is not part of `make ci` yet. As a stand-in we
 ran the `bmc` task of `dv/formal/coherence.sby` cut to a depth of 20 cycles, which passed
@@ -195,10 +192,10 @@ The coverage figures in the table above break down by unit as follows.
 | regs | 197 of 197 | 167 of 170 |
 | snoop | 68 of 68 | 68 of 68 |
 
-These figures are those of the `make coverage` step of the run above, after the
-unreachable default arm of the scrubber refetch state was excluded. They count the 143 runs of the CI lists on the large and small
-builds, the 152 bank unit runs with random seeds 1 and 2, and the ingress unit test on its
-three builds, which is the only run that reaches `fl2_ingress_read_cov.cover_woken_at_nack`.
+These figures are those of the `make coverage` step of the CI run above. They count the
+141 runs of the CI lists on the large and small builds, the 152 bank unit runs with random
+seeds 1 and 2, and the ingress unit test on its three builds, which is the only run that
+reaches `fl2_ingress_read_cov.cover_woken_at_nack`.
 Verilator puts line points on procedural statements only, so continuous assignments are not
 counted. The lines and branches left uncovered, and the exclusions with their reasons, are
 listed in `doc/test_plan.rst` (Coverage and Gaps).
