@@ -837,8 +837,8 @@ the checker knowing, which can hide a fault on that line. Every set is
 mirrored because the watched set may have been written long before the
 watch began. The proofs always watch the first request.
 
-The test lists run every random and use case 1 test twice, once on the
-first request and once with ``N = 90``, and ``make soak`` takes
+``make test`` runs every random and use case 1 test on the first request,
+``make test-full`` runs each of them again with ``N = 90``, and ``make soak`` takes
 ``N = 37 * seed mod 97``, so seeds 1 to 20 watch 20 different requests
 between 5 and 93. The shortest of these tests (``rand_unsupported_only``
 on the small build) makes 120 requests, so every such pick falls inside

@@ -347,11 +347,13 @@ already handled, not built yet or still open.
      - The RAM wrappers were simulated only with the back door define
        ``FL2_SRAM_BACKDOOR``, never as they are synthesized.
      - Missed test
-     - ``make test`` builds the large build a second time without the define
-       and runs two tests on it. The testbench describes the tag and data
+     - ``make test`` builds the small build a second time without the define
+       and runs two tests on it, and ``make test-full`` does the same with the
+       large build. The testbench describes the tag and data
        macros from the row formats of the specification, so its checks
        still read the arrays. These tests flip no bits.
-     - ``uc1_hot`` and ``test_dirty_victim_both`` on ``large_nobackdoor``
+     - ``uc1_hot`` and ``test_dirty_victim_both`` on ``small_nobackdoor``
+       and ``large_nobackdoor``
    * - V5
      - The L1 model always gave up a unique copy after passing dirty data
        to a CleanShared snoop, so a block that stops treating such a core as

@@ -340,7 +340,8 @@ Array errors
 ------------
 
 Errors are planted through the SRAM back door of the testbench, so these
-tests run on the large and small builds but not on ``large_nobackdoor``.
+tests run on the large and small builds but not on the builds without the
+back door (``small_nobackdoor`` and ``large_nobackdoor``).
 
 .. list-table::
    :header-rows: 1

@@ -297,4 +297,7 @@ but do not fail it. The other known issues are:
 | formal proofs and the current RTL | `bmc`, the reach tasks, `bmc_walk` and the walk ran on the RTL of main `f4405b4`, the PDR tasks on older RTL (see Formal proofs). None of them has run on the CR order hold and write-back AW priority changes merged after `f4405b4`. `make formal` is not part of CI and takes more than an hour on a shared machine, so an RTL change merged later is not covered until it is rerun |
 | progress bound of the formal build | 128 cycles in the Performance limits of the specification, not proved. A bounded run must go on for 128 cycles after a request to say anything, while `bmc` stops 36 cycles after reset, `bmc_walk` 24 cycles after its start state, and no unbounded engine has closed. Only the walk checks it (longest request 78 cycles) |
 | proof harness scope | the L1s use one line only, so evictions, back-invalidation, victim write-backs and way reservations are never exercised by the proofs or the walk; MakeInvalid is left out because it discards the last written value; no L1 writes the line while a WriteNoSnoop of it is outstanding; the watched byte is fixed at byte 39, the other bytes are zero and the data arrays start at zero; the proofs fix the tag of the watched line (0x965a3c) and leave only its set free, while the walk keeps the whole address random; APB is tied off and the memory never answers an error. `bmc_walk` starts from one state of one walk (seed 1), so its set and the starting memory value are those that walk drew |
+| cover point of a read slot woken at its NACK | no top-level or bank unit run reaches `fl2_ingress_read_cov.cover_woken_at_nack` on the current RTL, `uc1_hot` and `uc1_conflict`, at which it is aimed, included. Only the ingress unit test reaches it, with its own bank model, so `make coverage` counts that test's runs. Why the top-level traffic no longer brings a wake-up in the cycle of the NACK has not been analysed |
+| formal step of CI | `make ci` runs no SymbiYosys task yet, so CI checks the coherence invariants in simulation only. The `formal-ci` target is to be added to `make ci` when it exists |
+| `make test-full` | has not run as one target. Its runs were made in separate runs on the current RTL and passed, apart from the known issues, except the three `large_nobackdoor` runs and the second `small_nobackdoor` run, which have not run |
 | bound checker in simulation | `fl2_coherence_sva` watches one line per run. `make test` runs every random and use case 1 entry on the line of the first request, `make test-full` runs each a second time on the line of request 90, and `make soak` picks the request from the seed (see Formal proofs in `doc/architecture.rst`). The directed tests watch the line of their first request only. Requests before the watch begins are not followed, so a core that already holds the line is not checked. Data and memory properties have no port-level version, because an L1 store is silent |
