@@ -82,22 +82,30 @@ The specification is `doc/interface.rst`, the design is explained in
 
 ## Running the checks
 
-The test command, which CI runs through `.ci/run`, is
+CI runs `.ci/run` on a clean clone. It checks that the tools are there and runs
 
 ```
-make -k -j4 --output-sync=target lint elab test mutants
+make -k -j<jobs> --output-sync=target ci
 ```
+
+with one job per core, and no more jobs than the available memory holds at 2 GB each
+(the largest testbench compile takes 4 GB), so a two-core machine runs two jobs at a time.
+`make ci` is `lint elab test coverage mutants`. Every testbench build, test run and mutant
+row is a make target of its own, and the sub-makes, the Verilator C++ compiles and the
+mutant builds all take their jobs from the one job server. CI prints the wall and CPU time
+of each step (lines starting with `time`).
 
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the large and small builds (waivers with reasons in `rtl/lint/verilator.vlt`) |
 | `make elab` | Yosys reads the whole design and rejects latches, combinational loops, undriven and multiply driven nets |
-| `make test` | unit tests under `dv/unit/` and the top-level tests under `dv/` on both builds, fixed seeds, random initial state, assertions on, and two of them on the large build with the RAM wrappers compiled as synthesized (`large_nobackdoor`, without `FL2_SRAM_BACKDOOR`) |
+| `make test` | unit tests under `dv/unit/` and the CI lists of top-level tests under `dv/` on the large and small builds, fixed seeds, random initial state, assertions on, and two tests on the small build with the RAM wrappers compiled as synthesized (`small_nobackdoor`, without `FL2_SRAM_BACKDOOR`) |
+| `make coverage` | line and branch coverage of `rtl/` and the cover points of `doc/test_plan.rst`, over the runs of `make test` on the large and small builds and of the bank and ingress unit tests; fails under 90%, on a missed cover point or on data it cannot read (see Coverage below) |
+| `make mutants` | proves the equivalent rows, and applies each of the 26 other active planted one-line RTL faults to a copy of the RTL and runs the one test that kills it, which must fail unless the row is waived (see `dv/mutants/README.rst`) |
+| `make test-full` | every test that `make test` runs and the runs that CI leaves out (see below), run and recorded before a release |
 | `make perf-latency`, `make perf-bandwidth`, `make perf-stream` | the performance tests alone |
 | `make perf-commit`, `make perf-retire` | the top-level commit stall and way retirement measurements alone (`test_commit_stall` fails on the large build, see the known issues) |
 | `make soak` | every random and use case 1 test on seeds 1 to 20 on both builds, and `uc1_stress`, `uc1_conflict` and `uc1_all_types` with 5,000 requests per core (`+requests=5000`, 2,700 s wall-clock limit per run) on seeds 1 to 5 of both builds, the bound checker watching a line picked from the seed, one summary line per test and request count (not in CI) |
-| `make mutants` | proves the equivalent rows, then applies each of the 30 planted one-line RTL faults to a copy of the RTL and runs its test, which must fail unless the row is waived (see `dv/mutants/README.rst`) |
-| `make coverage` | line and branch coverage of `rtl/` and the cover points of `doc/test_plan.rst`, over every top-level test on the large and small builds and the bank unit tests; fails under 90% or on a cover point that is missed (not in CI, see Coverage below) |
 | `make synth` | full-size synthesis of the large build and slow-corner timing (not in CI, 19 minutes on an otherwise quiet 8-core machine) |
 | `make pnr` | OpenROAD layout of the AXI master, the register block and the arrays of one bank on IHP SG13G2 at 80 MHz, one run after another, and the table of their figures (not in CI, see Layout below and `syn/README.rst`) |
 | `make pnr-axi`, `make pnr-regs`, `make pnr-array`, `make pnr-port` | one layout run (`pnr-port` is not part of `make pnr`) |
@@ -107,9 +115,52 @@ make -k -j4 --output-sync=target lint elab test mutants
 | `make formal` | the random walk of the proof harness and every SymbiYosys task on the formal build: the CI task, a deeper bounded proof, a bounded proof and a back-invalidation reach from a walk state, two reach witnesses from reset and the k-induction tasks, which do not close yet (not in CI, about three hours on a shared machine from the task times below, not counting `reach_refill` at its new depth, see Formal proofs) |
 | `make formal-ci` | the `ci` task alone, a 20-cycle bounded proof of the coherence properties and invariants on the formal build, which fails unless sby returns 0 (8 minutes at a load of 10 on 8 cores, see Formal proofs) |
 
-`.ci/run` took 50 minutes on an 8-core machine with no other jobs running, with most of
-the time in the mutants and the top-level tests. The tools are Verilator 5.052, slang, Yosys with its slang
-frontend, OpenSTA and the IHP
+The testbenches are built once per run. The large and small top-level builds and the bank
+unit testbench carry line, branch and cover point counters, so the runs of `make test` also
+give the data of `make coverage`, which only merges it and writes the report. Every C++
+compile is made without optimisation, because the tests simulate for less time than an
+optimised compile takes.
+
+The figures below come from one `.ci/run` on a clean clone with an empty `HOME`, on an
+8-core machine that other builds kept at a load of about 10, under `nice -n 10`, with 8
+jobs. It passed in 27 minutes of wall time and 135 minutes of CPU time (user plus system,
+children included). The wall times of single steps are stretched by the load and by the
+steps that ran beside them, so the CPU times are the ones to compare.
+
+| step | what it holds | wall | CPU |
+|---|---|---|---|
+| `make lint` | four lint runs | 0.7 min | 0.4 min |
+| `make elab` | two Yosys runs | 1.2 min | 1.2 min |
+| `make test`, unit tests | the ten units other than the bank, each built for its builds | 3.3 min (array, the longest) | 15.0 min |
+| `make test`, bank unit | both bank testbench builds with counters and 152 runs | 10 min | 7.7 min |
+| `make test`, top level | three builds (Verilator 6.3 min and C++ 36.1 min of CPU time) and 143 runs (34.1 min) | 27 min | 77.1 min |
+| `make coverage` | merge and report over the data of the runs above | 0.2 min | 0.2 min |
+| `make mutants` | four proofs and 26 rows, each one build and one run | 15 min | 33.9 min |
+
+The large top-level build with counters is the longest chain: 2.8 minutes of Verilator
+and 16 minutes of C++ CPU time, which took 20 minutes of wall time in this run. One 46 MB
+C++ file of it holds the tasks that Verilator inlined into `test_maint_ops`, and its
+largest compile process took 4 GB. The run before this one, with 5 jobs at a load of 10 to
+17, took 57 minutes of wall time and 160 minutes of CPU time, because it still held the
+large runs of `test_first_cycle_commands` and `test_maint_ops` (10 minutes of CPU time)
+and the machine was busier. A two-core machine runs the same 135 minutes of CPU time on
+two jobs, which we estimate at about 75 minutes.
+
+The SymbiYosys CI task (`make formal-ci`) is not part of `make ci` yet. As a stand-in we
+ran the `bmc` task of `dv/formal/coherence.sby` cut to a depth of 20 cycles, which passed
+in 9 minutes of wall time and 5.6 minutes of CPU time (one solver, 2.9 GB) on the same
+shared machine, so the formal step will add about 6 minutes of CPU time to the run.
+
+### What CI leaves to make test-full
+
+| runs | why they are left out of CI |
+|---|---|
+| the second runs of every random and use case 1 test with the bound checker on the line of request 90 (`dv/tests/list_*_full.txt`), on both builds and on `small_nobackdoor` | they repeat the stimulus of the first runs and reach no other line, branch or cover point |
+| the runs of directed, array error and reconfiguration tests named in `dv/tests/*/list_full.txt`, each on one build | each of them also runs in CI on the other build, and its run on this build reaches no line, branch or cover point that the CI runs miss |
+| the `large_nobackdoor` build and its three runs (`dv/tests/list_large_nobackdoor.txt`) | the small build carries the RAM wrappers compiled as synthesized in CI, and both builds map their tag and data arrays to macros |
+| random seeds 3 to 10 of the four bank unit random tests, on both builds | seeds 1 and 2 stay in CI, and the other seeds reach no coverage point that the CI runs miss |
+
+The tools are Verilator 5.052, slang, Yosys with its slang frontend, OpenSTA and the IHP
 SG13G2 PDK under `$PDK_ROOT`.
 
 ## Measured results
@@ -131,8 +182,8 @@ SG13G2 PDK under `$PDK_ROOT`.
 | layout at 80 MHz, slow and fast corners, unit runs of the large build | every net routed, no router DRC violation, no negative setup or hold slack | `axi` and `regs` pass, `array` fails (see Layout) | `make pnr-<run>` |
 | synthesized large-build netlist (main `d85127b`) from all-X flops in Icarus, reset held one cycle | every valid, ready and interrupt output 0 or 1 | pass, all 18 known in each of 69 cycles, ready after 64 cycles | `make gl-reset` |
 | one top-level test on a synthesized netlist | passes | `uc1_hot` seed 1 passes on the small-build netlist (2,090 cycles, 286 transactions); the large build was not run to the end (see the known issues) | `make gl-test GL_BUILD=small` |
-| line coverage of `rtl/` | at least 90% | 99.8% (1,613 of 1,616 lines) | `make coverage` |
-| branch coverage of `rtl/` | at least 90% | 98.6% (1,004 of 1,018 branches) | `make coverage` |
+| line coverage of `rtl/` | at least 90% | 99.4% (1,703 of 1,714 lines) | `make coverage` |
+| branch coverage of `rtl/` | at least 90% | 98.4% (1,059 of 1,076 branches) | `make coverage` |
 | cover points of the test plan | every one hit | 140 of 140 | `make coverage` |
 
 ## Layout
@@ -169,25 +220,20 @@ The coverage figures in the table above break down by unit as follows.
 | unit | lines | branches |
 |---|---|---|
 | array | 12 of 12 | 12 of 12 |
-| axi | 50 of 50 | 38 of 38 |
-| bank | 945 of 948 | 521 of 530 |
-| ingress | 332 of 332 | 194 of 196 |
+| axi | 53 of 53 | 40 of 40 |
+| bank | 1,029 of 1,040 | 569 of 582 |
+| ingress | 335 of 335 | 199 of 200 |
 | mem | 9 of 9 | 4 of 4 |
 | regs | 197 of 197 | 167 of 170 |
 | snoop | 68 of 68 | 68 of 68 |
 
-These figures come from the steps of `make coverage` run one at a time on a machine shared
-with other builds, and `make coverage` has not run end to end. They were measured on the RTL
-before the write-back priority and way-walker changes that landed with main at `c4098a0`,
-and have not been measured since. The large build with coverage
-counters took 19 minutes to build and its 85 top-level tests 23 minutes at three in
-parallel. That build was made before `test_maint_double_dirty` was written and before the
-per-test dispatch of the testbench landed, so the large figures do not include that test.
-The small build took 4 minutes to build with the new dispatch and its 83 tests 7 minutes,
-and the bank unit tests of both builds took 6.5 minutes with their builds. Verilator puts
-line points on procedural statements only, so continuous assignments are not counted. The
-lines and branches left uncovered, and the exclusions with their reasons, are listed in
-`doc/test_plan.rst` (Coverage and Gaps).
+These figures are those of the `make coverage` step of the CI run above. They count the
+141 runs of the CI lists on the large and small builds, the 152 bank unit runs with random
+seeds 1 and 2, and the ingress unit test on its three builds, which is the only run that
+reaches `fl2_ingress_read_cov.cover_woken_at_nack`.
+Verilator puts line points on procedural statements only, so continuous assignments are not
+counted. The lines and branches left uncovered, and the exclusions with their reasons, are
+listed in `doc/test_plan.rst` (Coverage and Gaps).
 
 ## Soak result
 
@@ -222,7 +268,7 @@ same edge, pass on this commit with the default pick. They watch the same lines 
 
 Large seeds 13 to 20, small seeds 9 to 20, the directed, array error, reconfiguration and case
 tests and the `large_nobackdoor` build were not run by this soak. The second runs of the test
-lists on request 90 pass in `make test`.
+lists on request 90, which `make test-full` runs, passed on both builds in their last run.
 
 ## Formal proofs
 
@@ -317,10 +363,10 @@ but do not fail it. The other known issues are:
 | proof harness scope | each L1 has one transaction and one snoop in flight and uses three lines of one set, with the watched byte in the first only; MakeInvalid is left out because it discards the last written value; no L1 writes the watched line while a WriteNoSnoop of it is outstanding; the watched byte is fixed at byte 39, the other bytes are zero and the data arrays start at zero; the proofs fix the tags (0x965a3c and its top two bits flipped by one and two) and leave only the set free, while the walk draws the set and the first tag; APB is tied off and the memory never answers an error. The walk-state tasks start from one state of one walk (seed 1, cycle 111) |
 | value numbering of the harness | the watched byte takes the next 8-bit number at every write, so the numbering wraps after 256 writes. An L1 that stores 256 times into a UniqueDirty copy and then writes it back would write memory's own value again, which `memory_newer` would report, so the data properties hold only within 256 writes between two memory writes of the line. No bounded run or walk reaches that, but an unbounded data proof needs another way to name the last value (found by reasoning, no test) |
 | `make formal-ci` run time | the 20-cycle `ci` task took 8 minutes 19 seconds at a load of 10 to 11 on 8 cores, but 16 minutes 40 seconds at a load of 16 to 18 in an earlier run with three invariants fewer, of which 8 minutes were process time. The model build (Yosys reading, mapping and writing the graph) takes two thirds of it and does not depend on the depth, so a busier machine than a load of about 10 takes the task past ten minutes |
-| bound checker in simulation | `fl2_coherence_sva` watches one line per run. `make test` runs every random and use case 1 entry twice, on the line of the first request and on that of request 90, and `make soak` picks the request from the seed (see Formal proofs in `doc/architecture.rst`). The directed tests watch the line of their first request only. Requests before the watch begins are not followed, so a core that already holds the line is not checked. Data and memory properties have no port-level version, because an L1 store is silent |
 | layout of the arrays (`make pnr-array`) | missed in both attempts, best figures -1.726 ns setup and -0.839 ns hold (fast corner) after the clock tree step, which failed when hold repair reached the flow's limit of 3,759 buffers. The clock reaches the macros through about 1.9 ns of tree, while the ports are timed against the ideal clock, so the unit on the other side of each port is taken to have no clock tree. The tag read outputs lose that latency on setup and the data inputs gain it as hold. The proposed fix, not yet tried, is a virtual port clock with the block's insertion delay as source latency, after which every run must be repeated. The first attempt also showed that 12 um between macros cannot carry the 150 or 350 pins on each macro's bottom edge (global routing overflow). See `syn/README.rst` (Layout results) |
 | units without a layout | the rest of each bank (about 98,000 cells: pipeline, MSHRs with their four line buffer macros, victim path, snoop engine), the four ports (about 61,000 cells each in `make synth`, 112,000 in the flow's own synthesis) and the wiring between units are not laid out, so their timing is known only from `make synth`, and paths that cross a unit boundary are timed in layout only against the fixed port budgets. A bank cannot be cut down with the same macros, because its 64 sets, 16 ways and 16 MSHRs are exactly what selects them |
 | `make gl-test` on the large build | not run to the end: Verilator had 9 GB four minutes into the build and was still growing, and was stopped to keep the shared machine's memory. The test passes on the small-build netlist (`make gl-test GL_BUILD=small`), made with the same synthesis script. `make gl-reset` passes on both |
 | gate-level checks and the current RTL | the netlists are of main `d85127b`, and both targets must be rerun on a later RTL change |
-| coverage run time | `make coverage` builds two testbenches with coverage counters and runs every top-level test on both, which took about 40 minutes for the large build alone on a shared machine, so it is not proposed for CI |
-| coverage figures | `make coverage` has not run end to end, and the large figures do not include `test_maint_double_dirty` (see Coverage) |
+| cover point of a read slot woken at its NACK | no top-level or bank unit run reaches `fl2_ingress_read_cov.cover_woken_at_nack` on the current RTL, `uc1_hot` and `uc1_conflict`, at which it is aimed, included. Only the ingress unit test reaches it, with its own bank model, so `make coverage` counts that test's runs. Why the top-level traffic no longer brings a wake-up in the cycle of the NACK has not been analysed |
+| `make test-full` | has not run as one target. Its runs were made in separate runs on the current RTL and passed, apart from the known issues, except the three `large_nobackdoor` runs and the second `small_nobackdoor` run, which have not run |
+| bound checker in simulation | `fl2_coherence_sva` watches one line per run. `make test` runs every random and use case 1 entry on the line of the first request, `make test-full` runs each a second time on the line of request 90, and `make soak` picks the request from the seed (see Formal proofs in `doc/architecture.rst`). The directed tests watch the line of their first request only. Requests before the watch begins are not followed, so a core that already holds the line is not checked. Data and memory properties have no port-level version, because an L1 store is silent |
