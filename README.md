@@ -90,7 +90,7 @@ make -k -j<jobs> --output-sync=target ci
 
 with one job per core, and no more jobs than the available memory holds at 2 GB each
 (the largest testbench compile takes 4 GB), so a two-core machine runs two jobs at a time.
-`make ci` is `lint elab test coverage mutants`. Every testbench build, test run and mutant
+`make ci` is `lint elab test coverage formal-ci mutants`. Every testbench build, test run and mutant
 row is a make target of its own, and the sub-makes, the Verilator C++ compiles and the
 mutant builds all take their jobs from the one job server. CI prints the wall and CPU time
 of each step (lines starting with `time`).
