@@ -34,8 +34,10 @@ COVERAGE_BUILDS := large small
 COVERAGE_FLAGS := --coverage-line --coverage-user
 FLAGS_large := +define+FL2_SRAM_BACKDOOR $(COVERAGE_FLAGS)
 FLAGS_small := +define+FL2_SRAM_BACKDOOR $(COVERAGE_FLAGS)
-FLAGS_large_nobackdoor :=
-FLAGS_small_nobackdoor :=
+# The builds without the back door run random tests and test_dirty_victim_both only, so they
+# leave the dispatch of the other directed tests out, which cuts their C++ to a fifth
+FLAGS_large_nobackdoor := +define+FL2_TB_RANDOM_ONLY
+FLAGS_small_nobackdoor := +define+FL2_TB_RANDOM_ONLY
 FILE_LIST_large := large
 FILE_LIST_small := small
 FILE_LIST_large_nobackdoor := large

@@ -271,12 +271,13 @@
   `include "test_cr_with_eviction.svh"
 
   // Dispatch, one process per test
+  `FL2_TEST(test_dirty_victim_both)
+`ifndef FL2_TB_RANDOM_ONLY
   `FL2_TEST(test_reset_mid_traffic)
   `FL2_TEST(test_first_cycle_access)
   `FL2_TEST(test_stream_miss)
   `FL2_TEST(test_snoop_vs_writeback)
   `FL2_TEST(test_same_id_one_way)
-  `FL2_TEST(test_dirty_victim_both)
   `FL2_TEST(test_makeunique_after_evict)
   `FL2_TEST(test_merged_readshared)
   `FL2_TEST(test_victim_reserved_way)
@@ -290,3 +291,4 @@
   `FL2_TEST(test_clean_shared_unique)
   `FL2_TEST(test_reserved_set_wait)
   `FL2_TEST(test_cr_with_eviction)
+`endif

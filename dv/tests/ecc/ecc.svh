@@ -599,6 +599,7 @@
   `include "test_refetch_partial_write.svh"
 
   // Dispatch, one process per test
+`ifndef FL2_TB_RANDOM_ONLY
   `FL2_TEST(test_ecc_single_data)
   `FL2_TEST(test_ecc_single_tag)
   `FL2_TEST(test_stuck_tag_bit)
@@ -626,3 +627,4 @@
   `FL2_TEST(test_ecc_random_flips)
   `FL2_TEST(test_refetch_busy_write)
   `FL2_TEST(test_refetch_partial_write)
+`endif

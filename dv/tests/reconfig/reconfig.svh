@@ -645,6 +645,7 @@
   `include "test_maint_ops.svh"
 
   // Dispatch, one process per test
+`ifndef FL2_TB_RANDOM_ONLY
   `FL2_TEST(test_commit_alloc)
   `FL2_TEST(test_commit_isolation)
   `FL2_TEST(test_commit_stall)
@@ -661,3 +662,4 @@
   `FL2_TEST(test_walker_busy_line)
   `FL2_TEST(test_first_cycle_commands)
   `FL2_TEST(test_maint_ops)
+`endif
