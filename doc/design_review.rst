@@ -362,7 +362,8 @@ already handled, not built yet or still open.
        and runs two tests on it, and ``make test-full`` does the same with the
        large build. The testbench describes the tag and data
        macros from the row formats of the specification, so its checks
-       still read the arrays. These tests flip no bits.
+       still read the arrays. These tests flip no bits, and these builds
+       compile the random tests and ``test_dirty_victim_both`` only.
      - ``uc1_hot`` and ``test_dirty_victim_both`` on ``small_nobackdoor``
        and ``large_nobackdoor``
    * - V5
