@@ -207,6 +207,7 @@ module fl2_axi_master
   bank_idx_t w_bank;
   logic wvalid;
   beat_data_t wdata;
+  logic [BEAT_BYTES-1:0] wstrb;
   logic wlast;
 
   assign w_bank = w_order[w_order_head];
@@ -230,13 +231,14 @@ module fl2_axi_master
   always_ff @(posedge clk) begin
     if (w_take) begin
       wdata <= banks.w_data[w_bank];
+      wstrb <= banks.w_strb[w_bank];
       wlast <= banks.w_last[w_bank];
     end
   end
 
   assign axi.wvalid = wvalid;
   assign axi.wdata  = wdata;
-  assign axi.wstrb  = '1;
+  assign axi.wstrb  = wstrb;
   assign axi.wlast  = wlast;
 
   // R buffer

@@ -54,15 +54,12 @@ module fl2_axi_master_sva
   assert property (wvalid && !wready |=> wvalid && $stable({wdata, wstrb, wlast}))
   else $error("W changed before its handshake");
 
-  // Full lines with full strobes
+  // Full lines
   assert property (arvalid |-> arlen == 8'(BEATS_PER_LINE - 1) && araddr[OFFSET_W-1:0] == '0)
   else $error("AR is not one full line");
 
   assert property (awvalid |-> awlen == 8'(BEATS_PER_LINE - 1) && awaddr[OFFSET_W-1:0] == '0)
   else $error("AW is not one full line");
-
-  assert property (wvalid |-> wstrb == '1)
-  else $error("W strobes not full");
 
   // Four W beats per AW, and W runs at most one burst ahead of AW
   logic [BEAT_IDX_W-1:0] w_beat;

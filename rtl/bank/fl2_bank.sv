@@ -188,6 +188,8 @@ module fl2_bank
   logic wb_line_write;
   wb_idx_t wb_line_entry;
   line_data_t wb_line_data;
+  line_strb_t wb_line_good;
+  logic wb_line_merge;
   logic wb_line_failed;
   logic stage_write;
   line_data_t stage_write_data;
@@ -275,6 +277,8 @@ module fl2_bank
       .wb_line_write(wb_line_write),
       .wb_line_entry(wb_line_entry),
       .wb_line_data(wb_line_data),
+      .wb_line_good(wb_line_good),
+      .wb_line_merge(wb_line_merge),
       .wb_line_failed(wb_line_failed),
       .tag_single_event(errors.tag_single),
       .tag_double_event(errors.tag_double),
@@ -408,6 +412,8 @@ module fl2_bank
       .line_write(wb_line_write),
       .line_write_entry(wb_line_entry),
       .line_write_data(wb_line_data),
+      .line_write_good(wb_line_good),
+      .line_write_merge(wb_line_merge),
       .line_write_failed(wb_line_failed),
       .beat_write(wb_beat),
       .merge_read(wb_read),
@@ -431,6 +437,7 @@ module fl2_bank
       .w_valid(mem.w_valid),
       .w_ready(mem.w_ready),
       .w_data(mem.w_data),
+      .w_strb(mem.w_strb),
       .w_last(mem.w_last),
       .b_valid(mem.b_valid),
       .b_id(mem.b_id),

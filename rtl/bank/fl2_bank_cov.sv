@@ -19,6 +19,11 @@ module fl2_bank_cov
     input logic lost_overflow,
     input logic lost_clear,
 
+    // Write-back beats
+    input logic w_valid,
+    input logic w_ready,
+    input logic [BEAT_BYTES-1:0] w_strb,
+
     // Scrubber and corrections
     input logic p1_valid,
     input pipe_op_t p1_op,
@@ -72,6 +77,10 @@ module fl2_bank_cov
   cover property (err_valid && err_report.err_class == ERR_MEM_READ);
   cover_write_error_report :
   cover property (err_valid && err_report.err_class == ERR_MEM_WRITE);
+
+  // A write-back that leaves memory's bytes in the failed words of a clean line
+  cover_write_strobed :
+  cover property (w_valid && w_ready && w_strb != '1);
 
   // Lost-line list
   cover_lost_insert :
@@ -134,6 +143,9 @@ bind fl2_bank fl2_bank_cov u_bank_cov (
     .lost_insert(lost_insert),
     .lost_overflow(cfg.lost_overflow),
     .lost_clear(cfg.lost_clear),
+    .w_valid(mem.w_valid),
+    .w_ready(mem.w_ready),
+    .w_strb(mem.w_strb),
     .p1_valid(p1_valid),
     .p1_op(p1_op),
     .correct_pass(correct_pass),

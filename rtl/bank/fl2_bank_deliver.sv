@@ -50,6 +50,8 @@ module fl2_bank_deliver
     output logic wb_write,
     output wb_idx_t wb_write_entry,
     output line_data_t wb_write_data,
+    output line_strb_t wb_write_good,
+    output logic wb_write_merge,
     output logic wb_write_failed,
     output logic stage_write,
     output line_data_t stage_write_data,
@@ -172,11 +174,18 @@ module fl2_bank_deliver
   assign self_wake_valid = p3_self_wake || refetch_nack;
   assign self_wake_ports = core_mask_t'(1) << p3_port;
 
-  // Write-back entry and staging register
+  // Write-back entry and staging register. A copy lacks the words that failed, and a merge
+  // adds its bytes to those the entry holds. Memory is current for a clean line, so only a
+  // failed copy of an L2-dirty line is marked failed.
+  logic copy_failed;
+
+  assign copy_failed = read_failed && !p3_base_wb && !p3_base_line;
   assign wb_write = p3_to_wb;
   assign wb_write_entry = p3_wb_entry;
   assign wb_write_data = result;
-  assign wb_write_failed = read_failed && !p3_base_wb && !p3_base_line;
+  assign wb_write_good = p3_base_wb ? p3_strb : copy_failed ? word_bytes(~data_rd_double) : '1;
+  assign wb_write_merge = p3_base_wb;
+  assign wb_write_failed = copy_failed && !read_clean;
   assign stage_write = p3_to_stage;
   assign stage_write_data = result;
   assign stage_write_error = read_failed;

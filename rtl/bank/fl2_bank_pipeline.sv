@@ -102,6 +102,8 @@ module fl2_bank_pipeline
     output logic wb_line_write,
     output wb_idx_t wb_line_entry,
     output line_data_t wb_line_data,
+    output line_strb_t wb_line_good,
+    output logic wb_line_merge,
     output logic wb_line_failed,
 
     // Error events
@@ -349,6 +351,8 @@ module fl2_bank_pipeline
       .wb_write(wb_line_write),
       .wb_write_entry(wb_line_entry),
       .wb_write_data(wb_line_data),
+      .wb_write_good(wb_line_good),
+      .wb_write_merge(wb_line_merge),
       .wb_write_failed(wb_line_failed),
       .stage_write(stage_write),
       .stage_write_data(stage_write_data),

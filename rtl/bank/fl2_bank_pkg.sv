@@ -54,6 +54,14 @@ package fl2_bank_pkg;
     return !(&strb);
   endfunction
 
+  function automatic line_strb_t word_bytes(word_mask_t words);
+    line_strb_t bytes;
+    for (int unsigned w = 0; w < WORDS_PER_LINE; w++) begin
+      bytes[w*BYTES_PER_WORD+:BYTES_PER_WORD] = {BYTES_PER_WORD{words[w]}};
+    end
+    return bytes;
+  endfunction
+
   function automatic line_data_t merge_line(line_data_t base, line_data_t data, line_strb_t strb);
     line_data_t merged;
     for (int unsigned b = 0; b < LINE_BYTES; b++) begin

@@ -38,6 +38,7 @@ module fl2_bank_sva
     input logic w_valid,
     input logic w_ready,
     input beat_data_t w_data,
+    input logic [BEAT_BYTES-1:0] w_strb,
     input logic w_last
 );
 
@@ -135,7 +136,7 @@ module fl2_bank_sva
   assert property (aw_valid && !aw_ready |=> aw_valid && $stable(aw_id) && $stable(aw_line))
   else $error("AW changed before it was taken");
 
-  assert property (w_valid && !w_ready |=> w_valid && $stable(w_data) && $stable(w_last))
+  assert property (w_valid && !w_ready |=> w_valid && $stable({w_data, w_strb, w_last}))
   else $error("W changed before it was taken");
 
   assert property ((ar_valid || aw_valid) |-> init_done)
@@ -180,5 +181,6 @@ bind fl2_bank fl2_bank_sva u_bank_sva (
     .w_valid(mem.w_valid),
     .w_ready(mem.w_ready),
     .w_data(mem.w_data),
+    .w_strb(mem.w_strb),
     .w_last(mem.w_last)
 );

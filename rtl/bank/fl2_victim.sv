@@ -5,10 +5,11 @@
 // line has answered. A sealed dirty entry sends its AW unless another entry of the
 // same line is still waiting for its B, and W beats follow the AW order. A sealed clean
 // entry is dropped without a write. Fills of a line with a pending entry are held by
-// the MSHRs until the entry's B, which this module reports through wb_freed. A dirty
-// entry whose L2 copy had a double-bit error and got no snoop data in its place is
-// dropped too, and its line is reported lost, as is the line of a write answered with
-// an error.
+// the MSHRs until the entry's B, which this module reports through wb_freed. Each entry
+// keeps the bytes it holds good data for, and its W beats strobe only those, so memory
+// keeps its own bytes where a clean line's copy failed. A dirty entry whose L2-dirty copy
+// failed and whose missing bytes were not all rewritten is dropped, and its line is
+// reported lost, as is the line of a write answered with an error.
 module fl2_victim
   import fl2_pkg::*;
   import fl2_bank_pkg::*;
@@ -34,6 +35,8 @@ module fl2_victim
     input logic line_write,
     input wb_idx_t line_write_entry,
     input line_data_t line_write_data,
+    input line_strb_t line_write_good,
+    input logic line_write_merge,
     input logic line_write_failed,
     input wb_beat_write_t beat_write,
     input logic merge_read,
@@ -65,6 +68,7 @@ module fl2_victim
     output logic w_valid,
     input logic w_ready,
     output beat_data_t w_data,
+    output logic [BEAT_BYTES-1:0] w_strb,
     output logic w_last,
     input logic b_valid,
     input wb_idx_t b_id,
@@ -72,6 +76,10 @@ module fl2_victim
 );
 
   localparam int unsigned WQ_COUNT_W = $clog2(WB_ENTRIES + 1);
+
+  function automatic line_strb_t beat_bytes(beat_idx_t beat);
+    return line_strb_t'({BEAT_BYTES{1'b1}}) << (beat * BEAT_BYTES);
+  endfunction
 
   logic [WB_ENTRIES-1:0] valid;
   logic [WB_ENTRIES-1:0] dirty;
@@ -81,6 +89,7 @@ module fl2_victim
   logic [WB_ENTRIES-1:0] failed;
   line_addr_t line[WB_ENTRIES];
   mshr_idx_t owner[WB_ENTRIES];
+  line_strb_t good[WB_ENTRIES];
 
   // Free entries
   always_comb begin
@@ -217,8 +226,10 @@ module fl2_victim
   beat_idx_t rd_beat;
   logic rd_inflight;
   beat_idx_t rd_inflight_beat;
+  logic [BEAT_BYTES-1:0] rd_inflight_strb;
   logic [1:0] out_count;
   beat_data_t out_data[2];
+  logic [BEAT_BYTES-1:0] out_strb[2];
   logic out_last[2];
   logic out_head;
   logic rd_issue;
@@ -271,6 +282,7 @@ module fl2_victim
 
   assign w_valid = out_count != '0;
   assign w_data  = out_data[out_head];
+  assign w_strb  = out_strb[out_head];
   assign w_last  = out_last[out_head];
 
   always_ff @(posedge clk) begin
@@ -294,8 +306,12 @@ module fl2_victim
   end
 
   always_ff @(posedge clk) begin
+    if (rd_issue) begin
+      rd_inflight_strb <= good[wq[wq_head]][rd_beat*BEAT_BYTES+:BEAT_BYTES];
+    end
     if (rd_inflight) begin
       out_data[out_head^out_count[0]] <= ram_rd_data[rd_inflight_beat];
+      out_strb[out_head^out_count[0]] <= rd_inflight_strb;
       out_last[out_head^out_count[0]] <= rd_inflight_beat == beat_idx_t'(BEATS_PER_LINE - 1);
     end
   end
@@ -334,12 +350,15 @@ module fl2_victim
         copied[line_write_entry] <= 1'b1;
       end
 
-      // Snoop data always brings a whole line and replaces a failed copy
-      if (line_write && line_write_failed) begin
-        failed[line_write_entry] <= 1'b1;
+      // A failed copy of an L2-dirty line is good again once merged writes and snoop data
+      // have covered every byte it lacked
+      if (line_write) begin
+        failed[line_write_entry] <= line_write_merge ? failed[line_write_entry]
+            && !(&(good[line_write_entry] | line_write_good)) : line_write_failed;
       end
       if (beat_write.valid) begin
-        failed[beat_write.entry] <= 1'b0;
+        failed[beat_write.entry] <= failed[beat_write.entry]
+            && !(&(good[beat_write.entry] | beat_bytes(beat_write.beat)));
       end
       if (alloc.valid) begin
         valid[free_idx]   <= 1'b1;
@@ -378,6 +397,11 @@ module fl2_victim
     if (alloc.valid) begin
       line[free_idx]  <= alloc.line;
       owner[free_idx] <= alloc.mshr;
+    end
+    if (line_write) begin
+      good[line_write_entry] <= line_write_good | (line_write_merge ? good[line_write_entry] : '0);
+    end else if (beat_write.valid) begin
+      good[beat_write.entry] <= good[beat_write.entry] | beat_bytes(beat_write.beat);
     end
     if (aw_load) begin
       aw_id   <= aw_pick;

@@ -8,7 +8,9 @@ module fl2_victim_sva
     input logic [WB_ENTRIES-1:0] valid,
     input logic [WB_ENTRIES-1:0] aw_sent,
     input logic [WB_ENTRIES-1:0] copied,
+    input logic [WB_ENTRIES-1:0] failed,
     input line_addr_t line[WB_ENTRIES],
+    input line_strb_t good[WB_ENTRIES],
     input logic alloc_valid,
     input logic [WB_COUNT_W-1:0] free_count,
     input logic line_write,
@@ -53,6 +55,12 @@ module fl2_victim_sva
 
   assert property (!(line_write && beat_valid))
   else $error("line and snoop beat written together");
+
+  // A failed entry lacks some byte
+  for (genvar e = 0; e < WB_ENTRIES; e++) begin : gen_entry
+    assert property (valid[e] && copied[e] && failed[e] |-> !(&good[e]))
+    else $error("write-back entry %0d marked failed with every byte good", e);
+  end
 
   assert property (b_valid |-> valid[b_id] && aw_sent[b_id])
   else $error("B for entry %0d that sent no AW", b_id);
@@ -121,7 +129,9 @@ bind fl2_victim fl2_victim_sva u_victim_sva (
     .valid(valid),
     .aw_sent(aw_sent),
     .copied(copied),
+    .failed(failed),
     .line(line),
+    .good(good),
     .alloc_valid(alloc.valid),
     .free_count(free_count),
     .line_write(line_write),

@@ -23,6 +23,7 @@ interface fl2_mem_bus_if;
   logic [NUM_BANKS-1:0] w_valid;
   logic [NUM_BANKS-1:0] w_ready;
   beat_data_t [NUM_BANKS-1:0] w_data;
+  logic [NUM_BANKS-1:0][BEAT_BYTES-1:0] w_strb;
   logic [NUM_BANKS-1:0] w_last;
 
   logic [NUM_BANKS-1:0] b_valid;
@@ -47,6 +48,7 @@ interface fl2_mem_bus_if;
       input aw_ready,
       output w_valid,
       output w_data,
+      output w_strb,
       output w_last,
       input w_ready,
       input b_valid,
@@ -72,6 +74,7 @@ interface fl2_mem_bus_if;
       output aw_ready,
       input w_valid,
       input w_data,
+      input w_strb,
       input w_last,
       output w_ready,
       output b_valid,

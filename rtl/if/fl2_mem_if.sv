@@ -1,7 +1,7 @@
 // One bank's fills and write-backs towards the AXI4 master
 //
 // Every access is one full line as four 128-bit beats. W beats of a bank follow the
-// order of its own AW handshakes. B is always accepted.
+// order of its own AW handshakes and carry their byte strobes. B is always accepted.
 interface fl2_mem_if;
   import fl2_pkg::*;
 
@@ -26,6 +26,7 @@ interface fl2_mem_if;
   logic w_valid;
   logic w_ready;
   beat_data_t w_data;
+  logic [BEAT_BYTES-1:0] w_strb;
   logic w_last;
 
   logic b_valid;
@@ -50,6 +51,7 @@ interface fl2_mem_if;
       input aw_ready,
       output w_valid,
       output w_data,
+      output w_strb,
       output w_last,
       input w_ready,
       input b_valid,
@@ -75,6 +77,7 @@ interface fl2_mem_if;
       output aw_ready,
       input w_valid,
       input w_data,
+      input w_strb,
       input w_last,
       output w_ready,
       output b_valid,

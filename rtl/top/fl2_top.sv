@@ -331,6 +331,7 @@ module fl2_top
     assign bank_mem[bank].aw_ready = mem_bus.aw_ready[bank];
     assign mem_bus.w_valid[bank] = bank_mem[bank].w_valid;
     assign mem_bus.w_data[bank] = bank_mem[bank].w_data;
+    assign mem_bus.w_strb[bank] = bank_mem[bank].w_strb;
     assign mem_bus.w_last[bank] = bank_mem[bank].w_last;
     assign bank_mem[bank].w_ready = mem_bus.w_ready[bank];
     assign bank_mem[bank].b_valid = mem_bus.b_valid[bank];

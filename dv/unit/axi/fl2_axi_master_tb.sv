@@ -32,6 +32,17 @@ module fl2_axi_master_tb;
     return {~32'(line), 32'hc0de_0000 ^ 32'(beat), 32'(line), 32'(beat) << 8};
   endfunction
 
+  // Most lines are written whole, and the others with strobes low on some bytes, none at all
+  // on some beats
+  function automatic logic [BEAT_BYTES-1:0] write_strobes(line_addr_t line, int unsigned beat);
+    logic [31:0] mix;
+    logic [15:0] strobes;
+    mix = (32'(line) ^ (32'(beat) << 7)) * 32'h9E37_79B1;
+    strobes = mix[15:0] ^ mix[31:16];
+    if (mix[31:29] != 3'd0) return '1;
+    return (strobes[3:0] == 4'd0) ? '0 : BEAT_BYTES'(strobes);
+  endfunction
+
   function automatic int unsigned read_id_bank(logic [MEM_ID_W-1:0] id);
     return (NUM_BANKS == 1) ? 0 : 32'(id) >> MEM_BANK_SHIFT_READ;
   endfunction
@@ -62,6 +73,7 @@ module fl2_axi_master_tb;
   int unsigned w_beat[NUM_BANKS];
   int unsigned reads_done;
   int unsigned writes_done;
+  int unsigned strobed_beats;
 
   // AW priority of request write-backs over walker ones
   int unsigned work_passed;
@@ -81,6 +93,7 @@ module fl2_axi_master_tb;
   int unsigned mem_r_beat;
   int unsigned mem_w_beat;
   beat_data_t mem_w_data[$];
+  logic [BEAT_BYTES-1:0] mem_w_strb[$];
   logic mem_w_last[$];
   bit traffic;
 
@@ -104,6 +117,7 @@ module fl2_axi_master_tb;
     mem_aws.delete();
     mem_bs.delete();
     mem_w_data.delete();
+    mem_w_strb.delete();
     mem_w_last.delete();
     mem_r_beat  = 0;
     mem_w_beat  = 0;
@@ -122,6 +136,7 @@ module fl2_axi_master_tb;
     checks = 0;
     reads_done = 0;
     writes_done = 0;
+    strobed_beats = 0;
     request_first = 0;
     work_first = 0;
     traffic = 1'b1;
@@ -152,7 +167,9 @@ module fl2_axi_master_tb;
              NUM_BANKS, reads_done, writes_done, checks, errors);
     $display("axi: %0d request AWs went ahead of a walker AW, %0d walker AWs took their turn",
              request_first, work_first);
+    $display("axi: %0d W beats with some strobe low", strobed_beats);
     if (reads_done < 100 || writes_done < 100) $fatal(1, "axi: too little traffic");
+    if (strobed_beats < 20) $fatal(1, "axi: too few W beats with strobes low");
     // With one bank there is never a second AW to choose from
     if (NUM_BANKS > 1 && (request_first < 20 || work_first < 5)) begin
       $fatal(1, "axi: too few AWs of both kinds offered together");
@@ -273,6 +290,7 @@ module fl2_axi_master_tb;
         banks.w_valid[bank] = w_queue[bank].size() != 0 && $urandom_range(3) != 0;
         if (w_queue[bank].size() != 0) begin
           banks.w_data[bank] = write_beat(w_queue[bank][0], w_beat[bank]);
+          banks.w_strb[bank] = write_strobes(w_queue[bank][0], w_beat[bank]);
           banks.w_last[bank] = w_beat[bank] == BEATS_PER_LINE - 1;
         end
         banks.r_ready[bank] = $urandom_range(4) != 0;
@@ -300,16 +318,22 @@ module fl2_axi_master_tb;
       end
       // W may lead its AW, so beats wait here until their AW is known
       if (axi.wvalid && axi.wready) begin
-        expect_true(axi.wstrb == '1, "W strobes");
         mem_w_data.push_back(axi.wdata);
+        mem_w_strb.push_back(axi.wstrb);
         mem_w_last.push_back(axi.wlast);
       end
       while (mem_aws.size() != 0 && mem_w_data.size() != 0) begin
         expect_true(mem_w_data[0] == write_beat(
                     line_addr_t'(mem_aws[0].addr >> OFFSET_W), mem_w_beat), $sformatf(
                     "W beat %0d of AW %h", mem_w_beat, mem_aws[0].addr));
+        expect_true(mem_w_strb[0] == write_strobes(
+                    line_addr_t'(mem_aws[0].addr >> OFFSET_W), mem_w_beat), $sformatf(
+                    "W strobes %h on beat %0d of AW %h", mem_w_strb[0], mem_w_beat,
+                    mem_aws[0].addr));
+        if (mem_w_strb[0] != '1) strobed_beats++;
         expect_true(mem_w_last[0] == (mem_w_beat == BEATS_PER_LINE - 1), "W last");
         void'(mem_w_data.pop_front());
+        void'(mem_w_strb.pop_front());
         void'(mem_w_last.pop_front());
         mem_w_beat++;
         if (mem_w_beat == BEATS_PER_LINE) begin
