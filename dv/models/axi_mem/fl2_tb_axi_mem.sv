@@ -389,9 +389,6 @@ module fl2_tb_axi_mem
         addr = beat_address(writes[i].addr, writes[i].len, writes[i].size, writes[i].burst,
                             writes[i].beats);
         first_line = addr_line(writes[i].addr);
-        if (beat.strb != '1) begin
-          flag($sformatf("W strobes %04h on write of %08h", beat.strb, writes[i].addr));
-        end
         if (beat.last != (writes[i].beats == int'(writes[i].len))) begin
           flag($sformatf("WLAST %0d on beat %0d of write of %08h with len %0d", beat.last,
                          writes[i].beats, writes[i].addr, writes[i].len));

@@ -1625,54 +1625,337 @@ module fl2_tb_bank;
     model.keep_shared_dirty = 1'b0;
   endtask
 
-  // The owner writes back a few words of a clean line whose row has a failed word, while a
-  // miss of another core evicts the line. The write merges into the victim's write-back
-  // entry, whose copy is marked failed, so memory must end with the written words over its
-  // own copy of the others.
-  task automatic test_refetch_victim_write();
+  // Writes that merged into the write-back entry of an eviction
+  longint unsigned victim_merges;
+
+  always @(posedge clk) begin
+    if (!rst_n) victim_merges <= 0;
+    else if (u_bank.mshr_cmd.cmd == fl2_bank_pkg::MCMD_WROTE && u_bank.mshr_cmd.victim_write)
+      victim_merges <= victim_merges + 1;
+  end
+
+  function automatic bit lost_listed(line_addr_t line);
+    for (int unsigned entry = 0; entry < LOST_ENTRIES; entry++) begin
+      if (bank_cfg.lost[entry].valid && bank_cfg.lost[entry].line == line) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic line_strb_t word_strobes(int unsigned word);
+    return line_strb_t'(8'hFF) << (8 * word);
+  endfunction
+
+  // Core 0 owns the line, clean or L2-dirty in the L2, and core 1 may allocate only in the
+  // line's way, so a miss of core 1 in the set evicts it
+  task automatic owned_victim(line_addr_t line, bit l2_dirty, string what, output int way);
     way_mask_t [NUM_CORES-1:0] masks;
-    line_addr_t line;
-    line_addr_t miss;
-    line_strb_t strb;
-    line_data_t expected;
-    l1_line_t l1;
-    int way;
     int id;
-    int write;
-    int read;
-    line = line_at(12'h1F8, 50);
-    miss = line_at(12'h1F9, 50);
+    if (l2_dirty) begin
+      run(0, OP_READ_UNIQUE, line, id);
+      run_store(0, line);
+      run_write_back(0, line, OP_WRITE_BACK, id);
+    end
     run(0, OP_READ_UNIQUE, line, id);
     way = model.find_way(line);
-    expect_true(way >= 0 && !model.tag_entry(line).dirty, "owned line not clean in the L2");
+    expect_true(way >= 0 && model.tag_entry(line).dirty == l2_dirty, $sformatf(
+                "%s: owned line not resident with L2-dirty %0d", what, l2_dirty));
     if (way < 0) return;
     masks = all_ways();
     masks[1] = one_way(way);
     commit(masks);
     model.refetch_lines[line] = 1'b1;
-    strb = line_strb_t'(16'hFFFF) << (8 * 2);
-    model.store(0, line, model.rng.line(), strb);
-    break_word(line, way, 6);
+  endtask
 
-    l1 = model.l1_line(0, line);
-    expected = merge_bytes(memory_read(line), l1.data, strb);
-    write = model.issue(0, OP_WRITE_BACK, line, strb, l1.data, 1'b1);
+  // Core 0 stores `strb` and writes it back while core 1's miss evicts the line whose word
+  // `failed_word` is broken. The back-invalidation crosses the write, so the eviction waits
+  // for it and takes it into its write-back entry.
+  task automatic write_into_eviction(line_addr_t line, line_addr_t miss, int way,
+                                     int unsigned failed_word, op_e op, line_strb_t strb,
+                                     string what, output l1_line_t written);
+    int write;
+    int read;
+    int snoop;
+    longint unsigned merges_before;
+    model.store(0, line, model.rng.line(), strb);
+    break_word(line, way, failed_word);
+    merges_before = victim_merges;
+    written = model.l1_line(0, line);
+    write = model.issue(0, op, line, strb, written.data, 1'b1);
     read = model.issue(1, OP_READ_SHARED, miss);
     wait_snoop(0, line);
     cycles(40);
-    expect_true(model.requests[read].phase != REQ_DONE, "the eviction did not wait for the write");
+    snoop = last_snoop(0, line);
+    expect_true(model.snoop_log[snoop].snoop == ACSNOOP_CLEAN_INVALID &&
+                model.snoop_log[snoop].write_pending &&
+                !model.snoop_log[snoop].resp[CR_DATA_TRANSFER], $sformatf(
+                "%s: the back-invalidation did not cross the %s", what, op.name()));
+    expect_true(model.requests[read].phase != REQ_DONE, $sformatf(
+                "%s: the eviction did not wait for the write", what));
     model.release_request(write);
     wait_done(write);
     wait_done(read);
     drain();
-    expect_true(!model.requests[write].error, "WriteBack into the victim answered SLVERR");
-    expect_true(model.find_way(line) < 0, "the line was not evicted");
-    expect_true(memory_read(line) == expected,
-                "memory does not hold the written words over its own copy");
-    run(1, OP_READ_NOSNOOP, line, id);
-    expect_true(!model.requests[id].error && model.requests[id].rsp_data == expected,
-                "a read after the eviction did not return the written words");
+    expect_true(!model.requests[write].error, $sformatf("%s: %s answered SLVERR", what,
+                                                         op.name()));
+    expect_true(victim_merges == merges_before + 1, $sformatf(
+                "%s: the write did not merge into the eviction", what));
+    expect_true(model.find_way(line) < 0, $sformatf("%s: the line was not evicted", what));
+  endtask
+
+  // The line went to memory once, with the given strobes and value, and is not listed lost
+  function automatic void expect_written(line_addr_t line, int unsigned writes_before,
+                                         line_strb_t strobes, line_data_t expected, string what);
+    expect_true(count_of(model.aw_count, line) == writes_before + 1, $sformatf(
+                "%s: %0d memory writes of the line, one expected", what,
+                count_of(model.aw_count, line) - writes_before));
+    expect_true(u_mem.last_strobes.exists(line) && u_mem.last_strobes[line] == strobes, $sformatf(
+                "%s: write strobes %h, expected %h", what, u_mem.last_strobes[line], strobes));
+    expect_true(memory_read(line) == expected, $sformatf(
+                "%s: memory does not hold the written bytes over its own copy", what));
+    expect_true(!lost_listed(line), $sformatf("%s: the line was put on the lost-line list", what));
+  endfunction
+
+  // The owner writes back part of a clean line whose word 6 has a double-bit error, while a
+  // miss of another core evicts the line. The write merges into the eviction's copy, which
+  // lacks word 6, and memory must end with the written bytes over its own copy of the rest:
+  // words 2 and 3, bytes inside the failed word, a few bytes of another word by WriteClean,
+  // and two writes, one merged before the owner's snoop answer and one crossing it.
+  task automatic test_refetch_victim_write();
+    localparam int unsigned FAILED_WORD = 6;
+    line_addr_t line;
+    line_addr_t miss;
+    line_strb_t strb;
+    line_strb_t second_strb;
+    line_data_t memory_before;
+    line_data_t expected;
+    l1_line_t written;
+    int way;
+    int id;
+    int first;
+    int second;
+    int read;
+    int snoop;
+    int unsigned writes_before;
+    longint unsigned merges_before;
+    string what;
+    for (int unsigned round = 0; round < 4; round++) begin
+      line = line_at(12'h1F8 + 2 * round, 50 + round);
+      miss = line_at(12'h1F9 + 2 * round, 50 + round);
+      what = $sformatf("round %0d, line %h", round, line);
+      owned_victim(line, 1'b0, what, way);
+      if (way < 0) continue;
+      memory_before = memory_read(line);
+      writes_before = count_of(model.aw_count, line);
+      unique case (round)
+        0: strb = word_strobes(2) | word_strobes(3);
+        1: strb = line_strb_t'(8'h18) << (8 * FAILED_WORD);
+        2: strb = line_strb_t'(8'h3C) << (8 * 1);
+        default: begin
+          strb = line_strb_t'(8'h18) << (8 * FAILED_WORD);
+          second_strb = word_strobes(0);
+        end
+      endcase
+
+      if (round < 3) begin
+        write_into_eviction(line, miss, way, FAILED_WORD,
+                            (round == 2) ? OP_WRITE_CLEAN : OP_WRITE_BACK, strb, what, written);
+        expected = merge_bytes(memory_before, written.data, strb);
+      end else begin
+        // The WriteClean merges while the owner's answer is held back, and the WriteBack
+        // that follows it crosses that answer
+        model.snoop_delay_min[0] = 80;
+        model.snoop_delay_max[0] = 80;
+        model.store(0, line, model.rng.line(), strb);
+        break_word(line, way, FAILED_WORD);
+        merges_before = victim_merges;
+        read = model.issue(1, OP_READ_SHARED, miss);
+        wait_snoop(0, line);
+        written = model.l1_line(0, line);
+        first = model.issue(0, OP_WRITE_CLEAN, line, strb, written.data);
+        wait_done(first);
+        model.store(0, line, model.rng.line(), second_strb);
+        written = model.l1_line(0, line);
+        second = model.issue(0, OP_WRITE_BACK, line, second_strb, written.data, 1'b1);
+        while (model.snoop_log[last_snoop(0, line)].resp == '0) @(posedge clk);
+        snoop = last_snoop(0, line);
+        expect_true(model.snoop_log[snoop].write_pending, $sformatf(
+                    "%s: the owner's answer did not cross the WriteBack", what));
+        cycles(20);
+        expect_true(model.requests[read].phase != REQ_DONE, $sformatf(
+                    "%s: the eviction did not wait for the WriteBack", what));
+        model.release_request(second);
+        wait_done(second);
+        wait_done(read);
+        drain();
+        model.snoop_delay_min[0] = 0;
+        model.snoop_delay_max[0] = 12;
+        expect_true(!model.requests[first].error && !model.requests[second].error, $sformatf(
+                    "%s: a write answered SLVERR", what));
+        expect_true(victim_merges == merges_before + 2, $sformatf(
+                    "%s: %0d writes merged into the eviction, two expected", what,
+                    victim_merges - merges_before));
+        expect_true(model.find_way(line) < 0, $sformatf("%s: the line was not evicted", what));
+        strb |= second_strb;
+        expected = merge_bytes(memory_before, written.data, strb);
+      end
+
+      expect_written(line, writes_before, ~word_strobes(FAILED_WORD) | strb, expected, what);
+      expect_true(expected == model.shadow_value(line), $sformatf(
+                  "%s: memory's copy with the written bytes is not the line's value", what));
+      expect_clean_report(line, what);
+      run(1, OP_READ_NOSNOOP, line, id);
+      expect_true(!model.requests[id].error && model.requests[id].rsp_data == expected,
+                  $sformatf("%s: a read after the eviction did not return the written bytes",
+                            what));
+      commit(all_ways());
+    end
+  endtask
+
+  // As above with a full-line WriteBack and WriteClean, which cover the failed word, and
+  // with the owner's snoop answer bringing its dirty line instead of a write. The whole line
+  // goes to memory with every strobe set.
+  task automatic test_refetch_victim_full();
+    line_addr_t line;
+    line_addr_t miss;
+    l1_line_t written;
+    int way;
+    int id;
+    int read;
+    int snoop;
+    int unsigned writes_before;
+    longint unsigned merges_before;
+    string what;
+    for (int unsigned round = 0; round < 3; round++) begin
+      line = line_at(12'h208 + 2 * round, 56 + round);
+      miss = line_at(12'h209 + 2 * round, 56 + round);
+      what = $sformatf("round %0d, line %h", round, line);
+      owned_victim(line, 1'b0, what, way);
+      if (way < 0) continue;
+      writes_before = count_of(model.aw_count, line);
+      if (round < 2) begin
+        write_into_eviction(line, miss, way, 3 + round,
+                            (round == 0) ? OP_WRITE_BACK : OP_WRITE_CLEAN, '1, what, written);
+      end else begin
+        model.store(0, line, model.rng.line(), word_strobes(1));
+        break_word(line, way, 5);
+        written = model.l1_line(0, line);
+        merges_before = victim_merges;
+        run(1, OP_READ_SHARED, miss, read);
+        drain();
+        snoop = last_snoop(0, line);
+        expect_true(snoop >= 0 && model.snoop_log[snoop].resp[CR_DATA_TRANSFER] &&
+                    model.snoop_log[snoop].resp[CR_PASS_DIRTY], $sformatf(
+                    "%s: the owner did not pass its dirty line", what));
+        expect_true(victim_merges == merges_before, $sformatf(
+                    "%s: a write merged into the eviction", what));
+        expect_true(model.find_way(line) < 0, $sformatf("%s: the line was not evicted", what));
+      end
+      expect_written(line, writes_before, '1, written.data, what);
+      expect_clean_report(line, what);
+      run(1, OP_READ_NOSNOOP, line, id);
+      expect_true(!model.requests[id].error && model.requests[id].rsp_data == written.data,
+                  $sformatf("%s: a read after the eviction did not return the written line",
+                            what));
+      commit(all_ways());
+    end
+  endtask
+
+  // The write of such a merged eviction fails at memory. Its line goes on the lost-line list
+  // as for any failed write, and later reads of it fail.
+  task automatic test_refetch_victim_write_error();
+    line_addr_t line;
+    line_addr_t miss;
+    line_data_t memory_before;
+    line_strb_t strb;
+    l1_line_t written;
+    int way;
+    int id;
+    int unsigned writes_before;
+    string what;
+    line = line_at(12'h20C, 58);
+    miss = line_at(12'h20D, 58);
+    what = $sformatf("line %h", line);
+    owned_victim(line, 1'b0, what, way);
+    if (way < 0) return;
+    memory_before = memory_read(line);
+    writes_before = count_of(model.aw_count, line);
+    strb = word_strobes(2) | word_strobes(3);
+    u_mem.forced_write_errors[line] = 1;
+    write_into_eviction(line, miss, way, 6, OP_WRITE_BACK, strb, what, written);
+    expect_true(count_of(model.aw_count, line) == writes_before + 1, $sformatf(
+                "%s: %0d memory writes of the line, one expected", what,
+                count_of(model.aw_count, line) - writes_before));
+    expect_true(u_mem.last_strobes.exists(line) && u_mem.last_strobes[line] == (~word_strobes(6)
+                | strb), $sformatf("%s: write strobes %h", what, u_mem.last_strobes[line]));
+    expect_true(memory_read(line) == memory_before, $sformatf(
+                "%s: memory changed by a failed write", what));
+    expect_true(lost_listed(line), $sformatf("%s: the failed write is not on the lost-line list",
+                                             what));
+    expect_true(reports_of(ERR_MEM_WRITE, line) == 1, $sformatf(
+                "%s: %0d memory write errors reported, one expected", what,
+                reports_of(ERR_MEM_WRITE, line)));
+    expect_clean_report(line, what);
+
+    // The line has no good copy left until software clears the entry
+    id = model.issue(1, OP_READ_NOSNOOP, line);
+    model.may_fail[id] = 1'b1;
+    wait_done(id);
+    expect_true(model.requests[id].error, $sformatf("%s: a read of the lost line answered OKAY",
+                                                    what));
+    model.shadow_push(line, memory_read(line), 1'b0);
     commit(all_ways());
+  endtask
+
+  // An L2-dirty line whose word 6 failed. Memory is stale, so the eviction writes the line
+  // only if merged writes cover the whole failed word. Words 2 and 3 do not, and the line
+  // goes on the lost-line list unwritten. Words 4 to 7 do, and the line is written whole.
+  task automatic test_evict_dirty_failed_write();
+    localparam int unsigned FAILED_WORD = 6;
+    line_addr_t line;
+    line_addr_t miss;
+    line_data_t memory_before;
+    line_strb_t strb;
+    l1_line_t written;
+    int way;
+    int id;
+    int unsigned writes_before;
+    string what;
+    for (int unsigned round = 0; round < 2; round++) begin
+      line = line_at(12'h210 + 2 * round, 60 + round);
+      miss = line_at(12'h211 + 2 * round, 60 + round);
+      what = $sformatf("round %0d, L2-dirty line %h", round, line);
+      owned_victim(line, 1'b1, what, way);
+      if (way < 0) continue;
+      memory_before = memory_read(line);
+      writes_before = count_of(model.aw_count, line);
+      strb = (round == 0) ? word_strobes(2) | word_strobes(3)
+          : word_strobes(4) | word_strobes(5) | word_strobes(6) | word_strobes(7);
+      write_into_eviction(line, miss, way, FAILED_WORD, OP_WRITE_BACK, strb, what, written);
+      expect_true(reports_of(ERR_DOUBLE_DIRTY, line) == 1, $sformatf(
+                  "%s: %0d reports of a failed dirty line, one expected", what,
+                  reports_of(ERR_DOUBLE_DIRTY, line)));
+      expect_true(reports_of(ERR_DOUBLE_CLEAN, line) == 0, $sformatf(
+                  "%s: the failure was reported as one of a clean line", what));
+      if (round == 0) begin
+        expect_true(count_of(model.aw_count, line) == writes_before, $sformatf(
+                    "%s: the failed line was written to memory", what));
+        expect_true(memory_read(line) == memory_before, $sformatf("%s: memory changed", what));
+        expect_true(lost_listed(line), $sformatf("%s: the line is not on the lost-line list",
+                                                 what));
+        id = model.issue(1, OP_READ_NOSNOOP, line);
+        model.may_fail[id] = 1'b1;
+        wait_done(id);
+        expect_true(model.requests[id].error, $sformatf(
+                    "%s: a read of the lost line answered OKAY", what));
+        model.shadow_push(line, memory_read(line), 1'b0);
+      end else begin
+        expect_written(line, writes_before, '1, written.data, what);
+        run(1, OP_READ_NOSNOOP, line, id);
+        expect_true(!model.requests[id].error && model.requests[id].rsp_data == written.data,
+                    $sformatf("%s: a read after the eviction did not return the line", what));
+      end
+      commit(all_ways());
+    end
   endtask
 
   // Store and WriteClean by core 0
@@ -2274,6 +2557,9 @@ module fl2_tb_bank;
       "refetch_busy_mem_error": test_refetch_busy_mem_error();
       "refetch_partial_snoop_data": test_refetch_partial_snoop_data();
       "refetch_victim_write": test_refetch_victim_write();
+      "refetch_victim_full": test_refetch_victim_full();
+      "refetch_victim_write_error": test_refetch_victim_write_error();
+      "evict_dirty_failed_write": test_evict_dirty_failed_write();
       "merge_before_snoop_data": test_merge_before_snoop_data();
       "throughput": test_throughput();
       "random": test_random();

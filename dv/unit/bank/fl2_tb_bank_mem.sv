@@ -18,6 +18,10 @@ module fl2_tb_bank_mem
   int unsigned interleave_pct = 30;
   int unsigned read_error_pct = 0;
   int unsigned forced_errors[line_addr_t];
+  int unsigned forced_write_errors[line_addr_t];
+
+  // Strobes of the last write of each line
+  line_strb_t last_strobes[line_addr_t];
 
   typedef struct {
     mshr_idx_t id;
@@ -37,6 +41,7 @@ module fl2_tb_bank_mem
     wb_idx_t id;
     line_addr_t line;
     longint due;
+    logic error;
   } write_resp_t;
 
   tb_random rng;
@@ -44,6 +49,7 @@ module fl2_tb_bank_mem
   int current_read;
   write_addr_t write_addrs[$];
   beat_data_t write_beats[$];
+  logic [BEAT_BYTES-1:0] write_strobes[$];
   logic write_lasts[$];
   write_resp_t write_resps[$];
   int unsigned writes_in_flight[line_addr_t];
@@ -68,6 +74,7 @@ module fl2_tb_bank_mem
     current_read = -1;
     write_addrs.delete();
     write_beats.delete();
+    write_strobes.delete();
     write_lasts.delete();
     write_resps.delete();
     writes_in_flight.delete();
@@ -123,25 +130,37 @@ module fl2_tb_bank_mem
     write_addrs.push_back(entry);
   endfunction
 
+  // Bytes with a low strobe keep what memory held, and a failed write changes nothing
   function automatic void complete_writes();
     line_data_t  value;
+    line_strb_t  strobes;
     write_resp_t response;
+    line_addr_t  line;
     while (write_addrs.size() > 0 && write_beats.size() >= BEATS_PER_LINE) begin
+      line = write_addrs[0].line;
       for (int unsigned beat = 0; beat < BEATS_PER_LINE; beat++) begin
         if (write_lasts[beat] !== (beat == BEATS_PER_LINE - 1)) begin
-          tb_error($sformatf(
-                   "memory: W last flag wrong on beat %0d of line %h", beat, write_addrs[0].line));
+          tb_error($sformatf("memory: W last flag wrong on beat %0d of line %h", beat, line));
         end
         value[BEAT_W*beat+:BEAT_W] = write_beats[beat];
+        strobes[BEAT_BYTES*beat+:BEAT_BYTES] = write_strobes[beat];
       end
       repeat (BEATS_PER_LINE) begin
         void'(write_beats.pop_front());
+        void'(write_strobes.pop_front());
         void'(write_lasts.pop_front());
       end
-      memory_image[write_addrs[0].line] = value;
-      tb_trace(write_addrs[0].line, $sformatf("memory written %s", short_line(value)));
+      response.error = forced_write_errors.exists(line) && forced_write_errors[line] > 0;
+      if (response.error) begin
+        forced_write_errors[line]--;
+        tb_trace(line, "memory write failed");
+      end else begin
+        memory_image[line] = merge_bytes(memory_read(line), value, strobes);
+        tb_trace(line, $sformatf("memory written %s", short_line(memory_image[line])));
+      end
+      last_strobes[line] = strobes;
       response.id   = write_addrs[0].id;
-      response.line = write_addrs[0].line;
+      response.line = line;
       response.due  = tb_cycle + latency();
       write_resps.push_back(response);
       void'(write_addrs.pop_front());
@@ -205,6 +224,7 @@ module fl2_tb_bank_mem
       if (mem.aw_valid && mem.aw_ready) accept_write_addr(mem.aw_id, mem.aw_line);
       if (mem.w_valid && mem.w_ready) begin
         write_beats.push_back(mem.w_data);
+        write_strobes.push_back(mem.w_strb);
         write_lasts.push_back(mem.w_last);
       end
       if (mem.b_valid) begin
@@ -239,7 +259,7 @@ module fl2_tb_bank_mem
       if (b_index >= 0) begin
         mem.b_valid <= 1'b1;
         mem.b_id <= write_resps[b_index].id;
-        mem.b_resp <= RESP_OKAY;
+        mem.b_resp <= write_resps[b_index].error ? RESP_SLVERR : RESP_OKAY;
       end else begin
         mem.b_valid <= 1'b0;
       end
