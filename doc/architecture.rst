@@ -563,16 +563,38 @@ cycle, keeps the first in full and counts them all, so nothing is lost when
 several banks report together.
 
 A double-bit data error in a dirty line on its way to memory must not reach
-memory. The deliver stage flags a failed line copy to the write-back buffer,
-and ``fl2_victim`` marks the entry failed. Snoop data from an L1 owner always
-brings a whole line and clears the mark, because then the newest data is
-good. A sealed dirty entry that is still failed is dropped instead of
+memory. Every write-back entry keeps a byte mask of the bytes it holds good
+data for. The deliver stage hands ``fl2_victim`` the mask with each line it
+writes into an entry: a copy from the data array leaves out the words whose
+decode failed, and a merged write adds its strobes to the mask the entry
+already has. Snoop beats add their 16 bytes. The W beats of an entry carry its
+mask as their strobes, so a byte the entry has no good data for is never
+written.
+
+That is enough for a clean line, whose failed words memory still holds. For
+example, core 0 owns X, clean with word 6 failed, and writes back words 2 and
+3 while core 1's miss evicts X. The eviction's copy has a mask without word
+6, the WriteBack adds words 2 and 3, and X goes to memory with the strobes of
+word 6 low. Memory ends with its own word 6 and core 0's words, and nothing
+is lost. A partial write into word 6 keeps memory's other bytes of the word
+the same way.
+
+An L2-dirty line is different, because memory is stale. A failed copy of
+one makes the deliver stage mark the entry failed, which it can tell from
+the tag entry it already carries for the error report. The mark clears only
+when merged writes and snoop data have filled the mask, that is, when every
+byte of the failed words has been written over, and the entry then goes out
+whole. A sealed dirty entry that is still failed is dropped instead of
 written, its owner is told as if the B had come, and its line goes on the
 bank's ``fl2_lost_list``. A write answered with an error goes on the list
 too. From the moment the failed copy lands in the buffer, the P0 lookup
 treats its line as listed, because the read that missed behind the eviction
 could otherwise fetch stale memory data in the cycle the entry is dropped.
 P1 answers reads of a listed line SLVERR.
+
+The masks cost 64 flops per entry, 512 per bank. They are updated at P3 and
+read only by the W path, so none of this is on the P1 decision or the tag RAM
+address. The AXI master registers the strobes with the data.
 
 The scrubber (``fl2_scrubber``) offers one set/way work operation every
 ``SCRUB_INTERVAL`` cycles. At P1 it reads the data row of its way, and the

@@ -24,8 +24,9 @@ by the top-level refetch race test on the landed refetch and reproduced by a
 bank unit test before it was fixed.
 Rows G6 and G7 are writes into a busy clean line, one found by a top-level
 test and one by reading the RTL, and were worked on paper through the cases
-around them before the RTL was changed. Row G8 came up in that work and is
-not fixed.
+around them before the RTL was changed. Row G8 came up in that work and was
+fixed later. Its fix changes what the AXI4 master port shows, because a
+write-back may now leave some write strobes low.
 
 Rows V1 to V6 come from a read of the verification of the landed block. They
 are weaknesses of the testbench, not faults of the design, and each names the
@@ -591,9 +592,16 @@ already handled, not built yet or still open.
        other words. By the RTL a full-line WriteBack is dropped the same way,
        because only snoop data clears the mark.
      - Data loss, reported
-     - None yet. A full-line write could clear the mark. A partial one needs
-       the words it does not cover from memory, which the eviction's MSHR
-       cannot read beside the fill of the new line, or a write to memory of
-       the written bytes alone, while the AXI master writes whole lines only.
-     - Not fixed, bank unit ``refetch_victim_write`` fails and is listed in
-       its known issues
+     - Memory still holds every word of a clean line, so the write-back needs
+       none of the failed ones. Each write-back entry keeps a mask of the
+       bytes it holds good data for: the words of its copy that decoded, and
+       every byte of a merged write or of snoop data. The line is written
+       with the strobes of the other bytes low, and nothing is listed lost.
+       A failed copy of an L2-dirty line is still dropped and listed, unless
+       writes and snoop data have covered every byte of its failed words, in
+       which case it is written whole.
+     - Fixed, bank unit ``refetch_victim_write`` (words outside and bytes
+       inside the failed word, a WriteClean, and two merged writes),
+       ``refetch_victim_full`` (full-line writes and the owner's dirty
+       line), ``refetch_victim_write_error``, ``evict_dirty_failed_write``,
+       ``unit victim``, ``unit axi``

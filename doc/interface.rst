@@ -384,7 +384,8 @@ AXI4 master port
    * - ``mem_wdata``, ``mem_wstrb``
      - out
      - 128, 16
-     - Write data, strobes always all ones
+     - Write data and byte strobes, all set except as described in `AXI4
+       master`_
    * - ``mem_wlast``
      - out
      - 1
@@ -1028,10 +1029,21 @@ AXI4 master
 -----------
 
 Every memory transaction is a full line: address line aligned, LEN 3, SIZE 4
-(16 bytes), INCR, and for writes all strobes set. Reads carry
-``{bank, MSHR}`` and writes ``{bank, write-back entry}`` as their ID,
-zero-extended to ``MEM_ID_W``, so an ID is never reused before its previous
-transaction has ended.
+(16 bytes) and INCR. Reads carry ``{bank, MSHR}`` and writes
+``{bank, write-back entry}`` as their ID, zero-extended to ``MEM_ID_W``, so an
+ID is never reused before its previous transaction has ended.
+
+A write has every strobe set, with one exception. When an eviction copies a
+clean line whose data has a double-bit error, its write-back entry lacks the
+failed 64-bit words, while memory still holds them because the line was
+clean. If a WriteBack or WriteClean merges into that eviction, the line is
+written with ``mem_wstrb`` low on every byte of a failed word that no merged
+write and no snoop data has written since, so memory keeps its own bytes
+there. A beat may then have no strobe set. For example, core 0 owns X, X is
+clean in the L2 with word 6 failed, and a miss of core 1 evicts X while core 0
+writes back bytes 3 and 4 of word 6. X is written once, with the L2 copy of
+words 0 to 5 and 7 and core 0's two bytes, and beat 3 has ``mem_wstrb`` =
+0xFF18, so memory keeps bytes 48 to 50 and 53 to 55 of the line.
 
 * At most one write per line is in flight, from its AW until its B.
 * An AR for a line is not issued while a write-back of that line is pending,
@@ -1256,6 +1268,13 @@ are those of ``IRQ_STATUS``.
        line`_). No interrupt bit is set.
      - 1
      - Built
+   * - Double-bit error, clean line, on an eviction
+     - The line leaves the L2 without a refetch. If writes merge into the
+       eviction, memory keeps its own bytes where the copy failed and
+       nothing was written (see `AXI4 master`_). Nothing goes on the
+       lost-line list and no interrupt bit is set.
+     - 1
+     - Built
    * - Double-bit error, L2-dirty line, on a read
      - Every beat is SLVERR and the line is left in place, so later reads
        fail too. Bit 1.
@@ -1268,10 +1287,12 @@ are those of ``IRQ_STATUS``.
      - 1 or 2
      - Built
    * - Double-bit error in an L2-dirty line being evicted, walked or cleaned
-     - If an L1 owner returns dirty data in its snoop response, that data is
-       written and nothing is lost. Otherwise the line is not written to
-       memory, its address goes on the bank's lost-line list, and the clean
-       request (if any) completes normally. Bit 1.
+     - If an L1 owner returns dirty data in its snoop response, or the
+       WriteBacks and WriteCleans that merge into an eviction write every
+       byte of the failed words, the line is written whole and nothing is
+       lost. Otherwise the line is not written to memory, its address goes on
+       the bank's lost-line list, and the clean request (if any) completes
+       normally. Bit 1.
      - 2
      - Built
    * - Memory read error on a fill
@@ -1385,9 +1406,18 @@ The following rules decide the cases around a refetch.
   pass is discarded by the refetch write. A correction pass that comes first
   writes the same data, because the row had not changed since its read.
 * A clean line with a double-bit error found by an eviction is logged with
-  class 1 and not refetched, because the line leaves the L2 and its copy is
-  not written to memory. Clean lines are not read by the way walker or by a
-  clean, so their failures are not found there.
+  class 1 and not refetched, because the line leaves the L2. The eviction is
+  written to memory only if the owner passes dirty data or a WriteBack or
+  WriteClean of the owner merges into it, and then memory keeps its own
+  bytes in the failed words wherever nothing was written over them (see
+  `AXI4 master`_). For example, core 0 owns X, clean in the L2 with word 6
+  failed, and writes back words 2 and 3 while a miss of core 1 evicts X.
+  Core 0's snoop answer waits for the write, which merges into the eviction
+  and is answered OKAY. X is written with ``mem_wstrb`` low on word 6 and
+  holds memory's word 6 and core 0's words 2 and 3 afterwards. The failure is
+  logged once, with class 1, and X does not go on the lost-line list. Clean
+  lines are not read by the way walker or by a clean, so their failures are
+  not found there.
 
 If the memory read of the refetch fails, the refetch writes nothing and the
 line stays in place with its failed word. The read error is logged with
@@ -1401,8 +1431,9 @@ A line on a bank's lost-line list has no good copy left. While it is listed,
 a ReadNoSnoop, ReadShared, ReadUnique or CleanUnique of it is answered SLVERR
 with no state change. Other requests to it are served normally, so a full
 line write can restore the data, but reads keep failing until software
-clears the entry through ``LOST_CLEAR``. A failed copy is treated as listed
-from the cycle it reaches the write-back buffer, and a read whose fill was
+clears the entry through ``LOST_CLEAR``. A failed copy of an L2-dirty line is
+treated as listed from the cycle it reaches the write-back buffer until its
+failed words have been written over, and a read whose fill was
 outstanding when its line was listed fails like a fill with a memory error,
 so no read can return stale data around the loss. A line already on the list is not listed twice.
 

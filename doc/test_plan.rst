@@ -464,9 +464,16 @@ tests run on the large and small builds but not on ``large_nobackdoor``.
      - ``test_partial_write_ecc``, ``test_refetch_busy_write``,
        ``test_refetch_partial_write``
      - ``fl2_bank_decide_cov.cover_merge_double_error``
+   * - Double-bit data error in a clean line being evicted, with the owner's
+       writes merged into the eviction (memory keeps its bytes where nothing
+       was written, nothing is listed lost)
+     - ``test_clean_double_evict``, ``bank:refetch_victim_write``,
+       ``bank:refetch_victim_full``, ``bank:refetch_victim_write_error``,
+       ``unit victim``, ``unit axi``
+     - ``fl2_bank_cov.cover_write_strobed``
    * - Dirty line lost on eviction, walk or clean
      - ``test_evict_double_dirty``, ``test_retire_double_dirty``,
-       ``test_maint_double_dirty``
+       ``test_maint_double_dirty``, ``bank:evict_dirty_failed_write``
      - ``fl2_bank_cov.cover_lost_insert``, ``fl2_bank_cov.cover_walk_lost``,
        ``fl2_reconfig_cov.cover_retire_lost_line``,
        ``fl2_reconfig_cov.cover_maint_lost_line``

@@ -61,6 +61,8 @@ The build is selected by the file list: `rtl/fl2_large.f`, `rtl/fl2_small.f` or
   the merge read of a write or the scrubber, is refetched from memory into the same way,
   and the request completes normally. Every write that leaves some bytes of a clean line
   unwritten reads the line first, so it finds such an error before it makes the line dirty.
+  When an eviction finds one and the owner's write merges into it, the line is written
+  with the strobes of the failed bytes low, so memory keeps its own copy of them.
 - A dirty line whose data cannot reach memory (double-bit error on eviction, walk or clean,
   or a write error) goes on its bank's four-entry lost-line list, and reads of it fail.
 - Error log with the first error in full, corrected and uncorrectable counters, and four
@@ -241,7 +243,6 @@ but do not fail it. The other known issues are:
 | issue | reason |
 |---|---|
 | CleanShared from port to bank | in `test_retire_write_priority`, where a way retires while every core cleans L2-dirty lines and the memory takes AWs slowly, CleanShared requests reached their bank up to 530 cycles after the port accepted them (line 400256c0, small build, seed 66). The time was seen in a probe of the write-back arbiters and has not been analysed, so whether it is queueing behind busy lines, a full write-back buffer or something slower than the specification intends is not known |
-| write-back into a failed clean line being evicted | an owner's WriteBack or WriteClean that merges into the eviction of its clean line, whose L2 copy has a double-bit error, is dropped with the failed entry and the line goes on the lost-line list, so the written data is lost, logged and answered SLVERR on later reads, although memory could have supplied the other words (review row G8, bank unit `refetch_victim_write` fails and is listed). A full-line write is dropped the same way, by the RTL and not by a test |
 | corrected copies | each bank keeps one corrected copy for its correction pass, so a line with a single-bit error found while the copy is taken is corrected on a later read |
 | wake-up of a miss waiting for a way | such a miss is woken by any release in its set, except while its port has another request waiting on the same MSHR for that MSHR's line (a line waiter, a merged reader or a WriteNoSnoop being prepared); it then waits for that MSHR to end, which can be a whole memory read longer (found by the bank unit random tests) |
 | order of a CR against a later write of the same core | the ingress holds a write back until the bank has taken every CR its core gave up to the write's AW, and the ingress checker asserts the rule (`cr_before_write`) in every test. Because the banks take every CR in the cycle after its handshake, no top-level test makes a write wait longer than one cycle for a CR, so only the ingress unit test (`CR order`, with the bank model holding the CR) exercises a long wait |
