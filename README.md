@@ -123,35 +123,30 @@ give the data of `make coverage`, which only merges it and writes the report. Ev
 compile is made without optimisation, because the tests simulate for less time than an
 optimised compile takes.
 
-The figures below come from one `.ci/run` on a clean clone with an empty `HOME`, on an
-8-core machine that other builds kept at a load of about 10, under `nice -n 10`, with 8
-jobs. It passed in 27 minutes of wall time and 135 minutes of CPU time (user plus system,
-children included). The wall times of single steps are stretched by the load and by the
-steps that ran beside them, so the CPU times are the ones to compare.
+The figures below come from one `.ci/run` on a clean clone of main `f81cc81` with an empty
+`HOME`, on an 8-core machine with no other jobs, which ran `make ci` with 8 jobs. It passed
+in 19 minutes of wall time and 136 minutes of CPU time (user plus system, children
+included). The steps run side by side on one job server, so the wall time of a step is
+stretched by the steps beside it, and the CPU times are the ones to compare.
 
 | step | what it holds | wall | CPU |
 |---|---|---|---|
-| `make lint` | four lint runs | 0.7 min | 0.4 min |
-| `make elab` | two Yosys runs | 1.2 min | 1.2 min |
-| `make test`, unit tests | the ten units other than the bank, each built for its builds | 3.3 min (array, the longest) | 15.0 min |
-| `make test`, bank unit | both bank testbench builds with counters and 152 runs | 10 min | 7.7 min |
-| `make test`, top level | three builds (Verilator 6.3 min and C++ 36.1 min of CPU time) and 143 runs (34.1 min) | 27 min | 77.1 min |
-| `make coverage` | merge and report over the data of the runs above | 0.2 min | 0.2 min |
-| `make mutants` | four proofs and 26 rows, each one build and one run | 15 min | 33.9 min |
+| `make lint` | four lint runs | 0.4 min | 0.4 min |
+| `make elab` | two Yosys runs | 0.9 min | 1.4 min |
+| `make test`, unit tests | the ten units other than the bank, each built for its builds | 4.2 min (ingress, the longest) | 16.3 min |
+| `make test`, bank unit | both bank testbench builds with counters and 152 runs | 8.1 min | 8.6 min |
+| `make test`, top level | three builds (Verilator 5.3 min and C++ 28.7 min of CPU time) and 145 runs (33.6 min) | 18.9 min | 68.2 min |
+| `make coverage` | merge and report over the data of the runs above | 0.3 min | 0.3 min |
+| `make formal-ci` | the SymbiYosys `ci` task | 6.8 min | 6.8 min |
+| `make mutants` | four proofs and 26 rows, each one build and one run | 9.2 min | 33.8 min |
 
-The large top-level build with counters is the longest chain: 2.8 minutes of Verilator
-and 16 minutes of C++ CPU time, which took 20 minutes of wall time in this run. One 46 MB
-C++ file of it holds the tasks that Verilator inlined into `test_maint_ops`, and its
-largest compile process took 4 GB. The run before this one, with 5 jobs at a load of 10 to
-17, took 57 minutes of wall time and 160 minutes of CPU time, because it still held the
-large runs of `test_first_cycle_commands` and `test_maint_ops` (10 minutes of CPU time)
-and the machine was busier. A two-core machine runs the same 135 minutes of CPU time on
-two jobs, which we estimate at about 75 minutes.
-
-The SymbiYosys CI task (`make formal-ci`) is not part of `make ci` yet. As a stand-in we
-ran the `bmc` task of `dv/formal/coherence.sby` cut to a depth of 20 cycles, which passed
-in 9 minutes of wall time and 5.6 minutes of CPU time (one solver, 2.9 GB) on the same
-shared machine, so the formal step will add about 6 minutes of CPU time to the run.
+The large top-level build with counters is the longest chain: 3.1 minutes of Verilator and
+15.5 minutes of C++ CPU time, 12.5 minutes of wall time in all. Most of its C++ is the
+test tasks that Verilator inlines into the process of each test (`test_maint_ops` alone is
+one 46 MB file, whose compile takes 4 GB). The builds without the back door compile the
+random tests and `test_dirty_victim_both` only, so the small one takes 2.4 minutes of CPU
+time. A two-core machine runs the same 136 minutes of CPU time on two jobs, which we
+estimate at about 75 minutes.
 
 ### What CI leaves to make test-full
 
