@@ -347,6 +347,7 @@ but do not fail it. The other known issues are:
 
 | issue | reason |
 |---|---|
+| soak on the current RTL | `make soak` has not run on the present RTL. The Soak result above is from main `f4405b4`, before the CR order hold, the write-back priority, the refill of busy clean lines and the write-back strobes, and it did not reach the end. The long runs with 5,000 requests per core have run only for seed 1, on the RTL of main `d85127b`, where all six passed (the longest, `uc1_stress` on the large build, simulated 51,501 cycles) |
 | CleanShared from port to bank | in `test_retire_write_priority`, where a way retires while every core cleans L2-dirty lines and the memory takes AWs slowly, CleanShared requests reached their bank up to 530 cycles after the port accepted them (line 400256c0, small build, seed 66). The time was seen in a probe of the write-back arbiters and has not been analysed, so whether it is queueing behind busy lines, a full write-back buffer or something slower than the specification intends is not known |
 | corrected copies | each bank keeps one corrected copy for its correction pass, so a line with a single-bit error found while the copy is taken is corrected on a later read |
 | wake-up of a miss waiting for a way | such a miss is woken by any release in its set, except while its port has another request waiting on the same MSHR for that MSHR's line (a line waiter, a merged reader or a WriteNoSnoop being prepared); it then waits for that MSHR to end, which can be a whole memory read longer (found by the bank unit random tests) |
@@ -354,15 +355,15 @@ but do not fail it. The other known issues are:
 | `test_commit_stall` on the large build | its reads complete up to 888 cycles later with commits than without, but that is not a stall. Hits and misses are the same in both runs. The workload asks 1.2 memory R beats per cycle, more than the channel carries, so reads queue in the memory model, which answers the due reads in random order, and one ID per core makes every read wait for the older ones. The first difference is one memory AR issued a cycle later, after which the order of every later memory response changes. `test_commit_stall_same_traffic` measures the stall itself |
 | unbounded proofs | single writer, inclusion, the data properties and nothing lost or duplicated have no unbounded proof. Two attempts at k-induction for each (see Formal proofs) ended in induction steps that start from states reset never reaches, in the ingress read slots, the L1 model encodings and the request path into the MSHRs, so invariants over every queue between the ports and the directory are still missing. The deepest bounded proofs are `bmc`, 30 cycles from reset, and `bmc_walk`, 24 cycles from one walk state. The cover statements of the harness are run by no task |
 | back-invalidation followed by a read | `reach_refill` has not yet shown one within a proof depth: at a depth of 40 from the walk state it found none, and the depth of 56 it now has, past the 48 to 51 cycles that random walks from the same state take, has not been run. `bmc_walk` covers the back-invalidation of a UniqueDirty copy and the start of its write-back (24 cycles) but not the refill. From reset, the bounded runs are too short for an eviction, because the first fill alone takes about 30 cycles (`reach_read`). The walk reaches 44 to 72 back-invalidations of the watched line a seed, and the data rules check every read after them |
-| formal proofs and the current RTL | the tasks ran on the RTL of this branch, which has no RTL change after main `d85127b` but the formal build parameters. `make formal` is not part of CI and takes more than an hour on a shared machine, so an RTL change merged later is covered only by `make formal-ci` until `make formal` is rerun |
+| formal proofs and the current RTL | the tasks of `make formal` other than `ci` ran on the RTL of main `d85127b` with the present formal build parameters. The refill of busy clean lines and the write-back strobes merged after it are checked by `make formal-ci` in every CI run, and by no deeper task until `make formal` is rerun, which takes more than an hour on a shared machine |
 | progress bound of the formal build | 128 cycles in the Performance limits of the specification, not proved. A bounded run must go on for 128 cycles after a request to say anything, while `bmc` stops 30 cycles after reset, and both k-induction attempts broke on invariants before they reached the age counters. Only the walk checks the bound (longest request 82 cycles) |
 | proof harness scope | each L1 has one transaction and one snoop in flight and uses three lines of one set, with the watched byte in the first only; MakeInvalid is left out because it discards the last written value; no L1 writes the watched line while a WriteNoSnoop of it is outstanding; the watched byte is fixed at byte 39, the other bytes are zero and the data arrays start at zero; the proofs fix the tags (0x965a3c and its top two bits flipped by one and two) and leave only the set free, while the walk draws the set and the first tag; APB is tied off and the memory never answers an error. The walk-state tasks start from one state of one walk (seed 1, cycle 111) |
 | value numbering of the harness | the watched byte takes the next 8-bit number at every write, so the numbering wraps after 256 writes. An L1 that stores 256 times into a UniqueDirty copy and then writes it back would write memory's own value again, which `memory_newer` would report, so the data properties hold only within 256 writes between two memory writes of the line. No bounded run or walk reaches that, but an unbounded data proof needs another way to name the last value (found by reasoning, no test) |
-| `make formal-ci` run time | the 20-cycle `ci` task took 8 minutes 19 seconds at a load of 10 to 11 on 8 cores, but 16 minutes 40 seconds at a load of 16 to 18 in an earlier run with three invariants fewer, of which 8 minutes were process time. The model build (Yosys reading, mapping and writing the graph) takes two thirds of it and does not depend on the depth, so a busier machine than a load of about 10 takes the task past ten minutes |
+| `make formal-ci` run time | the 20-cycle `ci` task took 6.8 minutes in the CI run of `f81cc81` on a quiet machine, and 8 minutes 19 seconds at a load of 10 to 11 on 8 cores, but 16 minutes 40 seconds at a load of 16 to 18 in an earlier run with three invariants fewer. The model build (Yosys reading, mapping and writing the graph) takes two thirds of it and does not depend on the depth, so a machine busier than a load of about 10 takes the task past ten minutes. The task stops at its 20-minute limit and then fails |
 | layout of the arrays (`make pnr-array`) | missed in both attempts, best figures -1.726 ns setup and -0.839 ns hold (fast corner) after the clock tree step, which failed when hold repair reached the flow's limit of 3,759 buffers. The clock reaches the macros through about 1.9 ns of tree, while the ports are timed against the ideal clock, so the unit on the other side of each port is taken to have no clock tree. The tag read outputs lose that latency on setup and the data inputs gain it as hold. The proposed fix, not yet tried, is a virtual port clock with the block's insertion delay as source latency, after which every run must be repeated. The first attempt also showed that 12 um between macros cannot carry the 150 or 350 pins on each macro's bottom edge (global routing overflow). See `syn/README.rst` (Layout results) |
 | units without a layout | the rest of each bank (about 98,000 cells: pipeline, MSHRs with their four line buffer macros, victim path, snoop engine), the four ports (about 61,000 cells each in `make synth`, 112,000 in the flow's own synthesis) and the wiring between units are not laid out, so their timing is known only from `make synth`, and paths that cross a unit boundary are timed in layout only against the fixed port budgets. A bank cannot be cut down with the same macros, because its 64 sets, 16 ways and 16 MSHRs are exactly what selects them |
 | `make gl-test` on the large build | not run to the end: Verilator had 9 GB four minutes into the build and was still growing, and was stopped to keep the shared machine's memory. The test passes on the small-build netlist (`make gl-test GL_BUILD=small`), made with the same synthesis script. `make gl-reset` passes on both |
 | gate-level checks and the current RTL | the netlists are of main `d85127b`, and both targets must be rerun on a later RTL change |
 | cover point of a read slot woken at its NACK | no top-level or bank unit run reaches `fl2_ingress_read_cov.cover_woken_at_nack` on the current RTL, `uc1_hot` and `uc1_conflict`, at which it is aimed, included. Only the ingress unit test reaches it, with its own bank model, so `make coverage` counts that test's runs. Why the top-level traffic no longer brings a wake-up in the cycle of the NACK has not been analysed |
-| `make test-full` | has not run as one target. Its runs were made in separate runs on the current RTL and passed, apart from the known issues, except the three `large_nobackdoor` runs and the second `small_nobackdoor` run, which have not run |
+| `make test-full` | has not run as one target. Its runs were made in separate runs on the RTL of main `d85127b` and passed, apart from the known issues, except the three `large_nobackdoor` runs and the second `small_nobackdoor` run, which have not run |
 | bound checker in simulation | `fl2_coherence_sva` watches one line per run. `make test` runs every random and use case 1 entry on the line of the first request, `make test-full` runs each a second time on the line of request 90, and `make soak` picks the request from the seed (see Formal proofs in `doc/architecture.rst`). The directed tests watch the line of their first request only. Requests before the watch begins are not followed, so a core that already holds the line is not checked. Data and memory properties have no port-level version, because an L1 store is silent |
