@@ -49,6 +49,12 @@ module fl2_bank_cov
   endclocking
   default disable iff (!rst_n);
 
+  // Reset at the previous edge. The $rose covers skip the first cycle after a reset,
+  // because the sample they compare with predates it.
+  logic was_reset;
+
+  always_ff @(posedge clk) was_reset <= !rst_n;
+
   // Wake-ups and resources
   cover_wake_up :
   cover property (mshr_wake_valid);
@@ -111,7 +117,7 @@ module fl2_bank_cov
   cover_commit_old_fills :
   cover property (apply_masks && fill_pending != '0);
   cover_commit_done :
-  cover property ($rose(commit_done));
+  cover property (disable iff (!rst_n || was_reset) $rose(commit_done));
 
   // Walks by kind and scope
   logic maint;

@@ -16,6 +16,12 @@ module fl2_lost_list_sva
   endclocking
   default disable iff (!rst_n);
 
+  // Reset at the previous edge. The overflow check reads the previous cycle, whose sample
+  // predates a reset, so it skips the first cycle after one.
+  logic was_reset;
+
+  always_ff @(posedge clk) was_reset <= !rst_n;
+
   localparam int unsigned COUNT_W = $clog2(LOST_ENTRIES + INSERTS + 1);
 
   logic [COUNT_W-1:0] demand;
@@ -45,7 +51,8 @@ module fl2_lost_list_sva
     end
   end
 
-  assert property (overflow |-> $past(insert != '0) && $past(demand) > COUNT_W'(LOST_ENTRIES))
+  assert property (disable iff (!rst_n || was_reset)
+      overflow |-> $past(insert != '0) && $past(demand) > COUNT_W'(LOST_ENTRIES))
   else $error("overflow without more inserts than free entries");
 
   // An insert is on the list in the next cycle unless the list had no room for it

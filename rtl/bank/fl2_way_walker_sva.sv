@@ -30,6 +30,11 @@ module fl2_way_walker_sva
     end
   end
 
+  // Reset at the previous edge
+  logic was_reset;
+
+  always_ff @(posedge clk) was_reset <= !rst_n;
+
   // Grants of the last two cycles. We keep our own history, cleared by reset like the
   // pipeline, because $past would reach back across a short reset to a grant whose visit
   // the reset removed.
@@ -69,8 +74,9 @@ module fl2_way_walker_sva
                    |-> p2_walk)
   else $error("work MSHR allocated by an operation that is not a walker visit");
 
-  // A walk is not finished while one of its MSHRs is still working
-  assert property ($fell(walk_busy) |-> work_mshrs == '0)
+  // A walk is not finished while one of its MSHRs is still working. A reset also clears
+  // busy, so the cycle after one is skipped.
+  assert property (disable iff (!rst_n || was_reset) $fell(walk_busy) |-> work_mshrs == '0)
   else $error("walk reported done with work MSHRs still busy");
 
 endmodule

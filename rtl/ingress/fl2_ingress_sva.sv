@@ -86,6 +86,12 @@ module fl2_ingress_sva
   assign aw_fire = awvalid && awready;
   assign b_fire  = bvalid && bready;
 
+  // Reset at the previous edge. Checks that read the previous cycle skip the first cycle
+  // after a reset, because that sample predates it.
+  logic was_reset;
+
+  always_ff @(posedge clk) was_reset <= !rst_n;
+
   // Handshake stability
   r_stable :
   assert property (@(posedge clk) disable iff (!rst_n) rvalid && !rready |=> rvalid && $stable(
@@ -435,7 +441,7 @@ module fl2_ingress_sva
       );
 
     start_not_snooped :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || was_reset)
         rd_started[s] && !rd_started_q[s] && !rd_local_error[s] |-> !$past(
         slot_snoop_open[s]
     ))

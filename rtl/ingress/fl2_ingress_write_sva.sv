@@ -42,6 +42,12 @@ module fl2_ingress_write_sva
   endclocking
   default disable iff (!rst_n);
 
+  // Reset at the previous edge. Properties that read the previous cycle skip the first
+  // cycle after a reset, because that sample predates the reset and rst_n is high again.
+  logic was_reset;
+
+  always_ff @(posedge clk) was_reset <= !rst_n;
+
   function automatic bit before_b(logic [3:0] state);
     return !(state inside {STATE_FREE, STATE_WACK, STATE_TRAIL, STATE_TRAIL_WACK});
   endfunction
@@ -188,11 +194,12 @@ module fl2_ingress_write_sva
   else $error("write records: a trail B or its WACK is owed without hold_all");
 
   hold_all_rises_after_own_b :
-  assert property ($rose(hold_all_q) |-> $past(b_fire && !b_trail && !b_last))
+  assert property (disable iff (!rst_n || was_reset)
+      $rose(hold_all_q) |-> $past(b_fire && !b_trail && !b_last))
   else $error("write records: hold_all rose without the own B of a record with a count");
 
   hold_all_falls_after_wack :
-  assert property ($fell(hold_all_q) |-> $past(wack_pop))
+  assert property (disable iff (!rst_n || was_reset) $fell(hold_all_q) |-> $past(wack_pop))
   else $error("write records: hold_all fell without a WACK");
 
 endmodule

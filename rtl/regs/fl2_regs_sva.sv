@@ -20,6 +20,12 @@ module fl2_regs_sva
   endclocking
   default disable iff (!rst_n);
 
+  // Reset at the previous edge. The $stable checks skip the first cycle after a reset,
+  // because the sample they compare with predates it.
+  logic was_reset;
+
+  always_ff @(posedge clk) was_reset <= !rst_n;
+
   // A commit is outstanding from its pulse until every bank reports done
   logic waiting;
 
@@ -63,7 +69,7 @@ module fl2_regs_sva
   assert property (commit |-> !waiting)
   else $error("commit while the previous one is outstanding");
 
-  assert property (waiting |-> $stable(mask_next))
+  assert property (disable iff (!rst_n || was_reset) waiting |-> $stable(mask_next))
   else $error("mask_next changed while a commit is outstanding");
 
   // Walk handshake
@@ -76,7 +82,7 @@ module fl2_regs_sva
   assert property (walk_start != '0 |-> !walking)
   else $error("walk started while the previous one is outstanding");
 
-  assert property (walking |-> $stable(walk_cmd))
+  assert property (disable iff (!rst_n || was_reset) walking |-> $stable(walk_cmd))
   else $error("walk_cmd changed during a walk");
 
   assert property ((walk_start != '0 || walking) && walk_cmd.kind == WORK_RETIRE

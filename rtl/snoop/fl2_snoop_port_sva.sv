@@ -50,6 +50,12 @@ module fl2_snoop_port_sva
   assign cr_fire = crvalid && crready;
   assign cd_fire = cdvalid && cdready;
 
+  // Reset at the previous edge. The announce check reads the previous cycle, whose sample
+  // predates a reset, so it skips the first cycle after one.
+  logic was_reset;
+
+  always_ff @(posedge clk) was_reset <= !rst_n;
+
   always_comb begin
     held = 1'b0;
     for (int k = 0; k < HOLD_ENTRIES; k++) begin
@@ -88,7 +94,7 @@ module fl2_snoop_port_sva
   else $error("snoop port %0d: AC raised while every snoop was held", PORT_ID);
 
   ac_announced :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || was_reset)
     acvalid |-> snoop_valid && snoop_line == addr_line(
       acaddr
   ) && $past(

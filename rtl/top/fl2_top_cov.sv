@@ -42,6 +42,12 @@ module fl2_top_cov
   endclocking
   default disable iff (!rst_n);
 
+  // Reset at the previous edge. The $rose covers skip the first cycle after a reset,
+  // because the sample they compare with predates it.
+  logic was_reset;
+
+  always_ff @(posedge clk) was_reset <= !rst_n;
+
   // Decoding of the request tables, shapes left aside
   typedef enum logic [3:0] {
     KIND_NONE,
@@ -177,13 +183,13 @@ module fl2_top_cov
 
   // Interrupt outputs
   cover_irq_corrected :
-  cover property ($rose(irq_corrected));
+  cover property (disable iff (!rst_n || was_reset) $rose(irq_corrected));
   cover_irq_uncorrectable :
-  cover property ($rose(irq_uncorrectable));
+  cover property (disable iff (!rst_n || was_reset) $rose(irq_uncorrectable));
   cover_irq_fatal :
-  cover property ($rose(irq_fatal));
+  cover property (disable iff (!rst_n || was_reset) $rose(irq_fatal));
   cover_irq_maint :
-  cover property ($rose(irq_maint));
+  cover property (disable iff (!rst_n || was_reset) $rose(irq_maint));
 
 endmodule
 
