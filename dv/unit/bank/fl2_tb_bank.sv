@@ -798,7 +798,7 @@ module fl2_tb_bank;
   bit p1_victim_hit;
 
   always @(posedge clk) begin
-    p1_victim_hit <= u_bank.u_pipeline.p1_valid && u_bank.u_pipeline.p1_cam.victim_hit;
+    p1_victim_hit <= rst_n && u_bank.u_pipeline.p1_valid && u_bank.u_pipeline.p1_cam.victim_hit;
   end
 
   always @(posedge clk) begin
