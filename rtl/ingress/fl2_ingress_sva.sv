@@ -209,6 +209,7 @@ module fl2_ingress_sva
       end
       slot_open_q <= '0;
       slot_started_q <= '0;
+      for (int s = 0; s < READ_SLOTS; s++) slot_age_q[s] <= 0;
       r_first_q <= 1'b0;
       b_first_q <= 1'b0;
       b_presented_q <= 1'b0;
