@@ -414,8 +414,14 @@
   // Reset of the block, the L1s and the memory's transactions, usable in mid-traffic.
   // Everything in flight is dropped and the shadow memory reloads from memory.
   task automatic apply_reset(int unsigned cycles);
-    line_addr_t line;
     @(posedge clk);
+    reset_from_now(cycles);
+  endtask
+
+  // The same from the current time step, so that a test that has just seen a handshake
+  // at this edge gets rst_n sampled low at the next one
+  task automatic reset_from_now(int unsigned cycles);
+    line_addr_t line;
     rst_n <= 1'b0;
     in_reset = 1'b1;
     repeat (cycles + 1) @(posedge clk);
