@@ -1122,6 +1122,26 @@ the block under traffic and check it afterwards from random SRAM contents.
 ``test_first_cycle_access`` issues requests on every port and on APB in the
 first cycle after reset.
 
+``test_reset_counted_b`` resets the block for one cycle while writes are
+counted on the record ahead of them. Core 1 holds one line SharedClean and one
+UniqueDirty, and memory answers reads after 100 cycles. On AWID 0 core 1 sends
+three full-line WriteNoSnoops that miss, then an Evict of the clean line and a
+WriteClean of the dirty one. Both hit and are answered while the
+WriteNoSnoops wait, so they are counted on the record of the third. Core 1
+gives every WACK 16 to 24 cycles after its B. With ``+at=b`` the only low
+edge of ``rst_n`` comes right after the B of the third WriteNoSnoop, and with
+``+at=trail`` right after the B of the Evict, the first counted B. The test
+reads the counts of the write records of port 1 (``trail_q``), its one
+internal signal. At the low edge it requires the planned B handshakes before
+it, all OKAY on BID 0 and the last one at the edge before, two writes counted
+at the B of the third WriteNoSnoop, at least one still counted at the low
+edge, and no WACK of core 1 at that edge. After the reset every core presents
+a request at the second edge with ``rst_n`` high, random traffic runs on the
+same lines, and every line is read back from a core that does not hold it.
+Every B after the reset must answer an AW taken since, and core 1 then writes
+on AWIDs 1 to 15 only, so a B of AWID 0 at core 1 would be one of the writes
+the reset cut.
+
 ``test_retire_reset_one_cycle`` and ``test_retire_reset_two_cycles`` hold
 ``rst_n`` low for one and for two rising edges while a retirement walks under
 traffic, in eight rounds each. Marker lines in the retiring way (dirty in an

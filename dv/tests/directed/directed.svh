@@ -285,6 +285,7 @@
   `include "test_behind_random.svh"
   `include "test_filled_read_held.svh"
   `include "test_behind_miss_fill.svh"
+  `include "test_reset_counted_b.svh"
 `endif
 
   // Dispatch, one process per test
@@ -322,4 +323,5 @@
   `FL2_TEST(test_write_record_dirty)
   `FL2_TEST(test_write_record_cross)
   `FL2_TEST(test_write_record_snoop)
+  `FL2_TEST(test_reset_counted_b)
 `endif
