@@ -8,6 +8,7 @@
   int unsigned gen_full_line_pct = 30;
   int unsigned gen_make_unique_pct = 0;
   int unsigned gen_resets = 0;
+  int unsigned gen_short_resets = 0;
   bit gen_pause_check = 1'b0;
   bit gen_paused = 1'b0;
   int unsigned gen_submitted = 0;
@@ -166,6 +167,239 @@
     end
   endtask
 
+  // Short resets: one or two low edges, each aimed at a kind of work in flight
+  localparam int unsigned SHORT_RESET_AIMS = 4;
+  localparam int unsigned SHORT_RESET_GAP_MIN = 200;
+  localparam int unsigned SHORT_RESET_GAP_MAX = 800;
+  localparam int unsigned SHORT_RESET_AIM_LIMIT = 2000;
+  localparam int unsigned SHORT_RESET_ANSWER_LIMIT = 5000;
+
+  typedef struct {
+    int unsigned b_valid;
+    int unsigned r_valid;
+    int unsigned ac_valid;
+    int unsigned snoops;
+    int unsigned memory_writes;
+    int unsigned memory_reads;
+    int unsigned transactions;
+  } short_reset_flight_t;
+
+  bit short_reset_running = 1'b0;
+  bit short_reset_watch = 1'b0;
+  bit short_reset_was_high = 1'b1;
+  short_reset_flight_t short_reset_flight;
+  int unsigned short_reset_low_edges = 0;
+  int unsigned short_reset_length = 0;
+  int unsigned short_reset_high_edges = 0;
+  logic [NUM_CORES-1:0] short_reset_first_cycle = '0;
+
+  function automatic short_reset_flight_t short_reset_now();
+    short_reset_flight_t flight;
+    flight = '{default: 0};
+    for (int c = 0; c < NUM_CORES; c++) begin
+      flight.b_valid += ace_bvalid[c];
+      flight.r_valid += ace_rvalid[c];
+      flight.ac_valid += ace_acvalid[c];
+      flight.snoops += l1[c].snoops.size();
+      flight.transactions += l1[c].txn_count;
+    end
+    flight.memory_writes = u_mem.writes.size() + mem_awvalid;
+    flight.memory_reads = u_mem.reads.size() + mem_arvalid;
+    return flight;
+  endfunction
+
+  function automatic bit short_reset_has(int unsigned aim, short_reset_flight_t flight);
+    case (aim)
+      0: return flight.b_valid > 0;
+      1: return flight.r_valid > 0;
+      2: return flight.snoops + flight.ac_valid > 0;
+      default: return flight.memory_writes > 0;
+    endcase
+  endfunction
+
+  // Whether the aimed work will still be in flight at the next rising edge but one, seen
+  // at a falling edge. A B or R counts only while it waits for its ready, because one
+  // that is taken at the next edge is gone at the low edge.
+  function automatic bit short_reset_coming(int unsigned aim);
+    int unsigned snoops;
+    case (aim)
+      0: return |(ace_bvalid & ~ace_bready);
+      1: return |(ace_rvalid & ~ace_rready);
+      2: begin
+        if (|ace_acvalid) return 1'b1;
+        for (int c = 0; c < NUM_CORES; c++) begin
+          snoops = l1[c].snoops.size();
+          if (snoops > int'(ace_crvalid[c] && ace_crready[c])) return 1'b1;
+        end
+        return 1'b0;
+      end
+      default: return mem_awvalid || u_mem.writes.size() > int'(mem_bvalid && mem_bready);
+    endcase
+  endfunction
+
+  function automatic string short_reset_aim_name(int unsigned aim);
+    case (aim)
+      0: return "a B response";
+      1: return "an R response";
+      2: return "a snoop";
+      default: return "a memory write";
+    endcase
+  endfunction
+
+  // Low edges of each reset, and the ports with AR or AW valid at the second edge with
+  // rst_n high, which is where the block samples the first cycle after reset
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      short_reset_low_edges++;
+      short_reset_high_edges = 0;
+    end else begin
+      if (short_reset_low_edges > 0) short_reset_length = short_reset_low_edges;
+      short_reset_low_edges = 0;
+      short_reset_high_edges++;
+      if (short_reset_high_edges == 2) short_reset_first_cycle = ace_arvalid | ace_awvalid;
+    end
+  end
+
+  // The falling edge after rst_n goes low shows what the first low edge meets
+  always @(negedge clk) begin
+    if (short_reset_watch && !rst_n && short_reset_was_high) begin
+      short_reset_flight = short_reset_now();
+    end
+    short_reset_was_high = rst_n;
+  end
+
+  // A request that leaves an L1 in state I as a transaction
+  function automatic fl2_tb_req short_reset_access(int core, int unsigned round);
+    addr_t addr;
+    addr = gen_lines[random_range(0, gen_lines.size() - 1)];
+    case ((core + round) % 4)
+      0: return l1_request(core, REQ_LOAD, addr);
+      1: return l1_request(core, REQ_STORE, addr, random_line(), random_strobes());
+      2: return l1_request(core, REQ_WRITE_NOSNOOP, addr, random_line(), '1);
+      default: return l1_request(core, REQ_READ_NOSNOOP, addr);
+    endcase
+  endfunction
+
+  task automatic short_resets_in_traffic();
+    int unsigned plan[$];
+    int unsigned swap;
+    int unsigned pick;
+    int unsigned aim;
+    int unsigned length;
+    longint unsigned start;
+    longint unsigned low_cycle;
+    short_reset_flight_t flight;
+    fl2_tb_req reqs[$];
+    int unsigned made[3];
+    int unsigned with_kind[3][SHORT_RESET_AIMS];
+    int unsigned with_read[3];
+    int unsigned with_nothing[3];
+    int unsigned aim_met;
+    bit anything;
+
+    foreach (made[i]) begin
+      made[i] = 0;
+      with_read[i] = 0;
+      with_nothing[i] = 0;
+      for (int k = 0; k < SHORT_RESET_AIMS; k++) with_kind[i][k] = 0;
+    end
+    aim_met = 0;
+
+    // Every aim with both lengths, in random order
+    for (int n = 0; n < int'(gen_short_resets); n++) plan.push_back(n);
+    for (int n = plan.size() - 1; n > 0; n--) begin
+      pick = random_range(0, n);
+      swap = plan[n];
+      plan[n] = plan[pick];
+      plan[pick] = swap;
+    end
+
+    foreach (plan[n]) begin
+      aim = plan[n] % SHORT_RESET_AIMS;
+      length = 1 + (plan[n] / SHORT_RESET_AIMS) % 2;
+      wait_cycles(random_range(SHORT_RESET_GAP_MIN, SHORT_RESET_GAP_MAX));
+      while (gen_paused) @(posedge clk);
+      if (generators_running == 0) break;
+
+      // The low edge comes two rising edges after apply_reset is called, so the aim is
+      // looked for one cycle early and what the low edge met is taken separately
+      start = tb_cycle;
+      do @(negedge clk);
+      while (!short_reset_coming(aim) && tb_cycle - start < SHORT_RESET_AIM_LIMIT);
+      low_cycle = tb_cycle + 2;
+      short_reset_watch = 1'b1;
+      apply_reset(length - 1);
+      short_reset_watch = 1'b0;
+
+      // Requests in the step that releases reset reach the ports in the first cycle
+      reqs.delete();
+      for (int c = 0; c < NUM_CORES; c++) reqs.push_back(short_reset_access(c, n));
+      do @(negedge clk); while (short_reset_high_edges < 2);
+
+      flight = short_reset_flight;
+      tb_check(short_reset_length == length, $sformatf(
+               "short reset %0d: rst_n low for %0d edges, %0d intended", n, short_reset_length,
+               length));
+      tb_check(short_reset_first_cycle == '1, $sformatf(
+               "short reset %0d: AR or AW valid in the first cycle after reset only on cores %b",
+               n, short_reset_first_cycle));
+      start = tb_cycle;
+      foreach (reqs[i]) begin
+        while (!reqs[i].done) begin
+          if (tb_cycle - start > SHORT_RESET_ANSWER_LIMIT) begin
+            tb_error($sformatf("short reset %0d: core %0d request of the first cycle not done after %0d cycles",
+                               n, reqs[i].core, SHORT_RESET_ANSWER_LIMIT));
+            dump_outstanding();
+            finish_test("request after a short reset did not complete");
+          end
+          @(posedge clk);
+        end
+        tb_check(!reqs[i].aborted, $sformatf(
+                 "short reset %0d: core %0d request of the first cycle aborted", n, reqs[i].core));
+      end
+
+      // Counts by length
+      if (short_reset_length inside {1, 2}) begin
+        made[short_reset_length]++;
+        anything = 1'b0;
+        for (int k = 0; k < SHORT_RESET_AIMS; k++) begin
+          if (short_reset_has(k, flight)) begin
+            with_kind[short_reset_length][k]++;
+            anything = 1'b1;
+          end
+        end
+        if (flight.memory_reads > 0) begin
+          with_read[short_reset_length]++;
+          anything = 1'b1;
+        end
+        if (!anything && flight.transactions == 0) with_nothing[short_reset_length]++;
+      end
+      if (short_reset_has(aim, flight)) aim_met++;
+      $display("short reset %0d: %0d low edge%0s from cycle %0d, aimed at %s (%0s): B valid on %0d cores, R valid on %0d, AC valid on %0d, %0d snoops outstanding, %0d memory writes and %0d reads in flight, %0d L1 transactions; first-cycle requests done by cycle %0d",
+               n, short_reset_length, short_reset_length == 1 ? "" : "s", low_cycle,
+               short_reset_aim_name(aim),
+               short_reset_has(aim, flight) ? "met" : "missed", flight.b_valid, flight.r_valid,
+               flight.ac_valid, flight.snoops, flight.memory_writes, flight.memory_reads,
+               flight.transactions, tb_cycle);
+    end
+
+    for (int l = 1; l <= 2; l++) begin
+      $display("short resets of %0d low edge%0s: %0d, with %0d B, %0d R, %0d snoop, %0d memory write and %0d memory read in flight, %0d with nothing",
+               l, l == 1 ? "" : "s", made[l], with_kind[l][0], with_kind[l][1], with_kind[l][2], with_kind[l][3],
+               with_read[l], with_nothing[l]);
+    end
+    $display("short resets: %0d of %0d met their aim", aim_met, made[1] + made[2]);
+    tb_check(made[1] + made[2] == gen_short_resets, $sformatf(
+             "traffic ended after %0d of %0d short resets", made[1] + made[2], gen_short_resets));
+    tb_check(made[1] > 0, "no reset of one low edge was made");
+    tb_check(made[2] > 0, "no reset of two low edges was made");
+    for (int k = 0; k < SHORT_RESET_AIMS; k++) begin
+      tb_check(with_kind[1][k] + with_kind[2][k] > 0,
+               $sformatf("no short reset met %s in flight", short_reset_aim_name(k)));
+    end
+    short_reset_running = 1'b0;
+  endtask
+
   task automatic run_generators();
     generators_running = NUM_CORES;
     for (int c = 0; c < NUM_CORES; c++) begin
@@ -177,6 +411,12 @@
     if (gen_resets > 0) begin
       fork
         reset_in_traffic();
+      join_none
+    end
+    if (gen_short_resets > 0) begin
+      short_reset_running = 1'b1;
+      fork
+        short_resets_in_traffic();
       join_none
     end
     // Halfway, everything drains and the L2 array is compared with the shadow memory
@@ -191,7 +431,7 @@
         end
       join_none
     end
-    while (generators_running > 0) @(posedge clk);
+    while (generators_running > 0 || short_reset_running) @(posedge clk);
   endtask
 
   // Test table. A test sets the mix, the lines, the backpressure and the shapes, then runs
@@ -389,6 +629,19 @@
         pool_hot();
         pool_conflict(NUM_BANKS, NUM_WAYS + 2);
         gen_requests = 400;
+      end
+
+      // Resets of one or two low edges, with a request from every core in the first cycle
+      // after each. AR and AW leave the L1 models without gaps, so those requests are on
+      // the ports in that cycle.
+      "uc1_reset_short": begin
+        uc1_mix();
+        gen_weight[REQ_WRITE_NOSNOOP] = 2;
+        gen_short_resets = 2 * SHORT_RESET_AIMS;
+        set_valid_gaps(-1, 0, 0, 10, 10, 10);
+        pool_hot();
+        pool_conflict(NUM_BANKS, NUM_WAYS + 2);
+        gen_requests = 1200;
       end
       default: found = 1'b0;
     endcase
