@@ -49,7 +49,7 @@ Tests
    * - Use case 1 traffic
      - ``uc1_hot``, ``uc1_conflict``, ``uc1_all_types``, ``uc1_backpressure``,
        ``uc1_same_id``, ``uc1_wrap_quick_snoops``, ``uc1_reset``,
-       ``uc1_stress``, ``uc1_all_features``. The plusarg ``+requests=N``
+       ``uc1_reset_short``, ``uc1_stress``, ``uc1_all_features``. The plusarg ``+requests=N``
        gives any random or use case 1 test N requests per core instead of
        its own count. Each of them stops with a failure at 20,000 cycles plus
        100 per request of a core, unless ``+max_cycles`` sets the limit.
@@ -1121,6 +1121,27 @@ Reset and performance
 the block under traffic and check it afterwards from random SRAM contents.
 ``test_first_cycle_access`` issues requests on every port and on APB in the
 first cycle after reset.
+
+``test_reset_mid_traffic`` and ``uc1_reset`` hold ``rst_n`` low for two to
+seven rising edges. ``uc1_reset_short`` runs the traffic of ``uc1_reset``,
+with 1,200 requests per core, and eight resets of one or two low edges, four
+of each length. Each reset is aimed at one kind of work in flight: a B
+response, an R beat, a snoop between AC and CR, or a memory write between AW
+and B. Each pairing of aim and length is used once, in random order. After a
+random wait of 200 to 800 cycles the test looks at every falling edge for work
+of the aimed kind that must still be there at the low edge, and asserts the
+reset when it finds it, or after 2,000 cycles. The low edge comes two rising
+edges later, so a B or an R beat only counts while its ready is low, because
+the AXI rules then hold it valid. The test records what was on the ports and
+in the models at the low edge itself and prints it for every reset, with a
+count per length at the end. Every core presents a request in the first cycle
+after each reset (a load, a store, a WriteNoSnoop or a ReadNoSnoop on a line
+of the pool), and AR and AW leave the L1 models without gaps so that the
+request is on the port in that cycle. The test fails if it measures on
+``rst_n`` a reset of another length than it asked for, if a core shows no AR
+or AW in the first cycle, if a request of that cycle is not done within 5,000
+cycles, if fewer than eight resets were made, if either length is missing, and
+if any of the four kinds was never in flight at a low edge.
 
 ``test_retire_reset_one_cycle`` and ``test_retire_reset_two_cycles`` hold
 ``rst_n`` low for one and for two rising edges while a retirement walks under
