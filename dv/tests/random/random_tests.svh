@@ -237,6 +237,11 @@
     endcase
   endfunction
 
+  function automatic string short_reset_edges(int unsigned count);
+    if (count == 1) return "1 low edge";
+    return $sformatf("%0d low edges", count);
+  endfunction
+
   function automatic string short_reset_aim_name(int unsigned aim);
     case (aim)
       0: return "a B response";
@@ -268,10 +273,13 @@
     short_reset_was_high = rst_n;
   end
 
-  // A request that leaves an L1 in state I as a transaction
+  // A request that leaves an L1 in state I as a transaction. Its line is one that the
+  // traffic never uses, because the shadow memory holds a NoSnoop write back while another
+  // core acquires the same line, and the request would then miss the first cycle.
   function automatic fl2_tb_req short_reset_access(int core, int unsigned round);
     addr_t addr;
-    addr = gen_lines[random_range(0, gen_lines.size() - 1)];
+    addr = make_addr(random_range(0, NUM_BANKS - 1), random_range(0, SETS_PER_BANK - 1),
+                     32'h3000 + NUM_CORES * round + core);
     case ((core + round) % 4)
       0: return l1_request(core, REQ_LOAD, addr);
       1: return l1_request(core, REQ_STORE, addr, random_line(), random_strobes());
@@ -375,17 +383,16 @@
         if (!anything && flight.transactions == 0) with_nothing[short_reset_length]++;
       end
       if (short_reset_has(aim, flight)) aim_met++;
-      $display("short reset %0d: %0d low edge%0s from cycle %0d, aimed at %s (%0s): B valid on %0d cores, R valid on %0d, AC valid on %0d, %0d snoops outstanding, %0d memory writes and %0d reads in flight, %0d L1 transactions; first-cycle requests done by cycle %0d",
-               n, short_reset_length, short_reset_length == 1 ? "" : "s", low_cycle,
-               short_reset_aim_name(aim),
+      $display("short reset %0d: %s from cycle %0d, aimed at %s (%0s): B valid on %0d cores, R valid on %0d, AC valid on %0d, %0d snoops outstanding, %0d memory writes and %0d reads in flight, %0d L1 transactions; first-cycle requests done by cycle %0d",
+               n, short_reset_edges(short_reset_length), low_cycle, short_reset_aim_name(aim),
                short_reset_has(aim, flight) ? "met" : "missed", flight.b_valid, flight.r_valid,
                flight.ac_valid, flight.snoops, flight.memory_writes, flight.memory_reads,
                flight.transactions, tb_cycle);
     end
 
     for (int l = 1; l <= 2; l++) begin
-      $display("short resets of %0d low edge%0s: %0d, with %0d B, %0d R, %0d snoop, %0d memory write and %0d memory read in flight, %0d with nothing",
-               l, l == 1 ? "" : "s", made[l], with_kind[l][0], with_kind[l][1], with_kind[l][2], with_kind[l][3],
+      $display("short resets of %s: %0d, with %0d B, %0d R, %0d snoop, %0d memory write and %0d memory read in flight, %0d with nothing",
+               short_reset_edges(l), made[l], with_kind[l][0], with_kind[l][1], with_kind[l][2], with_kind[l][3],
                with_read[l], with_nothing[l]);
     end
     $display("short resets: %0d of %0d met their aim", aim_met, made[1] + made[2]);
