@@ -1076,3 +1076,22 @@ already handled, not built yet or still open.
        and every other failure counts. The header check and the bank unit
        list work the same way.
      - Fixed, checked with made-up logs of each kind of failure
+   * - V12
+     - The write record checker compared ``hold_all`` in the first cycle
+       after a reset with its value from before it (``$fell`` and
+       ``$rose``), because the cycle after the low edge already has
+       ``rst_n`` high. A one-cycle reset while the B responses of counted
+       writes were due fired ``hold_all_falls_after_wack``. Nine more
+       properties and covers in the lost list, way walker, ingress, snoop
+       port and register checkers and the two cover modules read the
+       previous cycle the same way, and passed only because the values
+       they watch reset to 0.
+     - Checker on legal input
+     - Each of these checks skips the first cycle after a reset through a
+       flop that records the reset at the previous edge. Checks whose
+       attempt starts at the earlier cycle (``|=>``) are disabled by the
+       reset already and are unchanged. The slot ages of the ingress
+       checker and the victim hit history of the bank unit testbench are
+       cleared by reset.
+     - Fixed, ``test_reset_counted_b`` (``+at=b`` and ``+at=trail``, both
+       builds), which fails before the fix, and ``uc1_reset_short``
