@@ -1137,14 +1137,15 @@ in the models at the low edge itself and prints it for every reset, with a
 count per length at the end. Every core presents a request in the first cycle
 after each reset (a load, a store, a WriteNoSnoop or a ReadNoSnoop), and AR
 and AW leave the L1 models without gaps so that the request is on the port in
-that cycle. These requests use lines of their own in random sets, because the
-shadow memory holds a NoSnoop write back while another core acquires its line,
-and a line of the traffic could then make the request miss the first cycle.
-The test fails if it measures on ``rst_n`` a reset of another length than it
-asked for, if a core shows no AR or AW in the first cycle, if a request of
-that cycle is not done within 5,000 cycles, if fewer than eight resets were
-made, if either length is missing, and if any of the four kinds was never in
-flight at a low edge.
+that cycle. Each of these requests is issued in the step that releases reset,
+so it heads the queue of its channel and no traffic request of the core can
+take its turn. It uses a line of its own in a random set, because the shadow
+memory holds a NoSnoop write back while another core acquires its line. The
+test fails if it measures on ``rst_n`` a reset of another length than it asked
+for, if a core shows no AR or AW in the first cycle, if a request of that
+cycle is not done within 5,000 cycles, if fewer than eight resets were made,
+if either length is missing, and if any of the four kinds was never in flight
+at a low edge.
 
 ``test_retire_reset_one_cycle`` and ``test_retire_reset_two_cycles`` hold
 ``rst_n`` low for one and for two rising edges while a retirement walks under

@@ -273,19 +273,34 @@
     short_reset_was_high = rst_n;
   end
 
-  // A request that leaves an L1 in state I as a transaction. Its line is one that the
-  // traffic never uses, because the shadow memory holds a NoSnoop write back while another
-  // core acquires the same line, and the request would then miss the first cycle.
+  // A request that leaves an L1 in state I as a transaction, issued at once so that it
+  // heads the queue of its channel. Started at the next edge instead, it can lose its turn
+  // to two traffic requests that end inside the L1 (an Evict from I, for one). Its line
+  // is one that the traffic never uses, because the shadow memory holds a NoSnoop write
+  // back while another core acquires the same line.
   function automatic fl2_tb_req short_reset_access(int core, int unsigned round);
-    addr_t addr;
-    addr = make_addr(random_range(0, NUM_BANKS - 1), random_range(0, SETS_PER_BANK - 1),
-                     32'h3000 + NUM_CORES * round + core);
+    fl2_tb_req req;
+    req = new;
+    req.core = core;
+    req.addr = make_addr(random_range(0, NUM_BANKS - 1), random_range(0, SETS_PER_BANK - 1),
+                         32'h3000 + NUM_CORES * round + core);
+    req.line = addr_line(req.addr);
+    req.data = random_line();
+    req.strb = '1;
     case ((core + round) % 4)
-      0: return l1_request(core, REQ_LOAD, addr);
-      1: return l1_request(core, REQ_STORE, addr, random_line(), random_strobes());
-      2: return l1_request(core, REQ_WRITE_NOSNOOP, addr, random_line(), '1);
-      default: return l1_request(core, REQ_READ_NOSNOOP, addr);
+      0: req.kind = REQ_LOAD;
+      1: begin
+        req.kind = REQ_STORE;
+        req.strb = random_strobes();
+      end
+      2: req.kind = REQ_WRITE_NOSNOOP;
+      default: req.kind = REQ_READ_NOSNOOP;
     endcase
+    touch_line(req.line);
+    tb_check(l1[core].issue_now(req), $sformatf(
+             "short reset %0d: core %0d could not issue its request of the first cycle", round,
+             core));
+    return req;
   endfunction
 
   task automatic short_resets_in_traffic();
