@@ -3,7 +3,7 @@
 # them.
 #
 # The nine data macros stand in three rows of three from the lower left of the core, pins
-# down, with a 140 um channel under each for the read register, the SECDED coders and the
+# down, with a 200 um channel under each for the read register, the SECDED coders and the
 # tie cells of its 350 pins, and 200 um between the columns.
 #
 # The 17 tag macros stand side by side along the top of the core, turned so that their pins
@@ -18,7 +18,7 @@ set dbu [$block getDbUnitsPerMicron]
 set site_w [expr {round(0.48 * $dbu)}]
 set row_h [expr {round(3.78 * $dbu)}]
 set edge_gap [expr {round(70 * $dbu)}]
-set data_channel [expr {round(140 * $dbu)}]
+set data_channel [expr {round(200 * $dbu)}]
 set data_column_gap [expr {round(200 * $dbu)}]
 set data_columns 3
 set tag_channel [expr {round(90 * $dbu)}]
