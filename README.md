@@ -185,7 +185,7 @@ tests from the `make perf-*` targets and the unit and walker figures from the CI
 | bandwidth lost to the retirement, same traffic and seed without retirement | at most 15% | 8.1% (1.99 to 1.82 ACE data beats per cycle) | `make perf-retire` |
 | worst setup slack, slow corner, 12.5 ns | at least 0 ns | large build 0.119 ns, no failing endpoint (the tag RAM through the resolve stage to the P2 registers). Small build 1.257 ns. Both on `ca0ce0c` | `make synth` |
 | cells, flops, SRAM macros, area | none stated | large build 770,046 cells, 114,561 flops, 120 macros, 26.74 mm2. Small build 331,285 cells, 58,471 flops, 34 macros, 12.07 mm2. Both on `ca0ce0c` | `make synth` |
-| layout at 80 MHz, slow and fast corners, unit runs of the large build | every net routed, no router DRC violation, no negative setup or hold slack | `axi` and `regs` pass. `port` fails with -0.435 ns of setup at the slow corner and meets hold, and `array` stopped in global routing with congestion (see Layout and the known issues) | `make pnr-<run>` |
+| layout at 80 MHz, slow and fast corners, unit runs of the large build | every net routed, no router DRC violation, no negative setup or hold slack | `axi` and `regs` pass. `port` fails with -0.435 ns of setup at the slow corner and meets hold. `array` routes every net with no DRC violation and fails with -1.573 ns of setup and -0.157 ns of hold at the slow corner (see Layout and the known issues) | `make pnr-<run>` |
 | synthesized netlists of `ca0ce0c` from all-X flops in Icarus, reset held one cycle | every valid, ready and interrupt output 0 or 1 | pass on the large build, all 18 known in each of 69 cycles and ready after 64 cycles. Pass on the small build, all 18 known in each of 133 cycles and ready after 128 cycles | `make gl-reset`, `make gl-reset GL_BUILD=small` |
 | one top-level test on a synthesized netlist | passes | `uc1_hot` seed 1 passes on the large-build netlist of `ca0ce0c` (3,724 cycles, 638 transactions, 2,173 beats) and on the small-build one (1,946 cycles, 281 transactions, 867 beats), after every cell type is proven equal to its Liberty function (30 equivalences each) | `make gl-test`, `make gl-test GL_BUILD=small` |
 | line coverage of `rtl/` | at least 90% | 99.4% (1,992 of 2,004 lines) | `make coverage` |
@@ -219,13 +219,13 @@ one or whose reports are incomplete.
 | `axi` | `fl2_axi_master` | 4,340 | 0 | 0.072 mm2 | 59% | 0.372 ns, 1.248 ns | 0.462 ns, 0.192 ns | 0 | 5,307 of 5,307 | pass | `1d21b74` |
 | `regs` | `fl2_regs`, `fl2_reconfig`, error log | 6,102 | 0 | 0.085 mm2 | 37% | 0.787 ns, 1.541 ns | 0.427 ns, 0.172 ns | 0 | 6,752 of 6,752 | pass | `1d21b74` |
 | `port` | `fl2_ingress`, `fl2_snoop_port` of core 0, 16 of the 128 bits of every data beat | 33,389 | 0 | 0.476 mm2 | 42% | -0.435 ns, 0.531 ns | 0.414 ns, 0.058 ns | 0 | 33,822 of 33,822 | fail (known issues) | `1d21b74` |
-| `array` | `fl2_array_ctrl` of one bank | 21,189 placed | 26 | none | none | none | none | none | stopped in global routing | fail (known issues) | `1d21b74` |
+| `array` | `fl2_array_ctrl` of one bank | 21,912 | 26 | 3.576 mm2 | 46% | -1.573 ns, -0.560 ns | -0.157 ns, -0.034 ns | 0 | 23,205 of 23,205 | fail (known issues) | `5017df0` |
 
-All figures are from `make pnr-<run>` on `1d21b74`, which has the RTL of main, with the port
-budgets in the tree, which `make budgets` generated from the netlist of `ca0ce0c`, on a
-machine shared with other builds. `make pnr` as a whole has not run. The runs took 11
-minutes (`axi`), 18 minutes (`regs`), 115 minutes (`port`) and 59 minutes up to the stop
-(`array`), with at most 2.1 GB.
+All figures are from `make pnr-<run>` with the port budgets in the tree, which `make budgets`
+generated from the netlist of `ca0ce0c`, on the RTL of main and on a machine shared with other
+builds. The `array` run was made on `5017df0`, which has the layout configuration of main.
+`make pnr` as a whole has not run. The runs took 11 minutes (`axi`), 18 minutes (`regs`), 115
+minutes (`port`) and 205 minutes (`array`), with at most 4.2 GB.
 
 ## Coverage
 
@@ -380,7 +380,7 @@ with a matching message leaves CI passing. The other known issues are:
 | walk seeds and the walk state | the walk of a seed depends on how Verilator compiles the choice block of `dv/formal/fl2_fv_walk.sv`. An edit of that block that changed no choice before the walk state (an assignment under a condition that was false there) still changed the walk of seed 1 and moved its state to one with three stores instead of four, so every edit of the walk must be checked against the state it leaves (`make formal-walk-state` prints it), and the figures of the walk-state tasks hold for the state described in `doc/architecture.rst` only |
 | value numbering of the harness | the watched byte takes the next 8-bit number at every write, so the numbering wraps after 256 writes. An L1 that stores 256 times into a UniqueDirty copy and then writes it back would write memory's own value again, which `memory_newer` would report, so the data properties hold only within 256 writes between two memory writes of the line. No bounded run or walk reaches that, but an unbounded data proof needs another way to name the last value (found by reasoning, no test) |
 | `make formal-ci` run time | the 20-cycle `ci` task took 6.8 minutes in the CI run of `f81cc81` on a quiet machine, 8 minutes 19 seconds at a load of 10 to 11 on 8 cores, and 9 minutes 20 seconds at a load of 8 to 16 on `fcdafc5`. The model build (Yosys reading, mapping and writing the graph) takes two thirds to three quarters of it and does not depend on the depth, so a machine busier than a load of about 10 takes the task past ten minutes. The task stops at its 20-minute limit and then fails |
-| layout of the arrays (`make pnr-array`) | missed in every run, and listed with the best figures. The run on `1d21b74` under the budgets in the tree placed the macros and cells and stopped in global routing with congestion. The best run, on `4bb7edb` under the budgets of `371dd4d`, routed every net with no DRC violation but had -0.836 ns of setup slack at the slow corner and -0.288 ns at the fast one, at the address pins of a data macro, and -0.247 ns and -0.109 ns of hold at the address pins of a tag macro. The address of a data macro comes from the bank's P1 register through the MSHR entries, the decision and the PLRU victim choice, so its budget (`data_row`, 12.01 ns) leaves the array less than the 0.72 ns setup time of the macro at the slew of the layout. See `syn/README.rst` (Layout results) |
+| layout of the arrays (`make pnr-array`) | missed, and listed with the best figures, those of the run in the Layout table. It routes every net with no DRC violation but has -1.573 ns of setup slack at the slow corner and -0.560 ns at the fast one, and -0.157 ns and -0.034 ns of hold, all at the address pins of the data macros. The address of a data macro comes from the bank's P1 register through the MSHR entries, the decision and the PLRU victim choice, so its budget (`data_row`, 12.01 ns) leaves the array less than the 0.70 ns setup time of the macro at the slew of the layout, and the delay cells that hold needs on the same pins add to the setup miss. See `syn/README.rst` (Layout results) |
 | layout of a port (`make pnr-port`) | missed in every run, and listed with the best figures. The run on `1d21b74` routes every net with no DRC violation and meets hold at both corners and setup at the fast one, but misses setup at the slow corner by 0.435 ns at the flop that holds every snoop of the core after a counted B (`u_write.hold_all`), on a path from the bank responses (`rsp_head`, budget 8.85 ns) through the response match of the write records and their next state. Forming that flop's next value from the registered record states and the B and WACK handshakes alone would take the response off the path, but that change has not been made or laid out. The path to the R outputs runs from the announced snoop line through the snoop compare of every read slot, the R pick and the slot and beat selects to `ace_rdata` and `ace_rlast`. In a full port those selects drive 128 data bits instead of 16, so that path is longer there than in the run and may miss its 2.5 ns output budget (found by reasoning, not measured) |
 | units without a layout | the rest of each bank (pipeline, way queue, MSHRs with their four line buffer macros, victim path, snoop engine), the full data width of the four ports and the wiring between units are not laid out, so their timing is known only from `make synth`, which has no wires and no clock tree. A path between a laid-out unit and a bank is timed in layout only up to the unit port, against a budget that gives the bank half the slack the path has in `make synth` (Port budgets in `syn/README.rst`). For example, the worst path of `make synth` runs from the tag macros of the array run through the resolve stage of the bank, which is in no layout run. A bank cannot be cut down with the same macros, because its 64 sets, 16 ways and 16 MSHRs are exactly what selects them |
 | gate-level and RTL runs of one seed | on the large build, `uc1_hot` seed 1 issues different requests from cycle 7 on the netlist and on the RTL build without the back door, before the block takes any, so the two runs cannot be compared cycle by cycle. The port generators share `$urandom`, which is the likely cause, not confirmed. On the small build the two runs agree (see Gate-level simulation in `syn/README.rst`) |
