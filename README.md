@@ -128,30 +128,29 @@ compile is made without optimisation, because the tests simulate for less time t
 optimised compile takes.
 
 The figures below come from one run of `.ci/run`, which chose `make -k -j8
---output-sync=target ci` on this 8-core machine, on a clean clone of `dff9041` with an empty
-`HOME`. The machine was shared with three layout runs at the lowest priority, so it passed in
-44 minutes of wall time and 240 minutes of CPU time (user plus system, children included),
-both stretched by the load. The steps run side by side on one job server, so the wall time of
-a step is stretched by the steps beside it, and the CPU times are the ones to compare.
+--output-sync=target ci` on this 8-core machine, on a clean clone of `44c4558` with an empty
+`HOME`, with nothing else running. It passed in 30 minutes of wall time and 228 minutes of CPU
+time (user plus system, children included, from `/usr/bin/time`), with at most 4.1 GB in one
+process. The steps run side by side on one job server, so the wall time of a step is stretched
+by the steps beside it, and the CPU times are the ones to compare.
 
 | step | what it holds | wall | CPU |
 |---|---|---|---|
-| `make lint` | four lint runs | 0.7 min | 0.6 min |
-| `make elab` | two Yosys runs | 2.0 min | 1.8 min |
-| `make test`, unit tests | the ten units other than the bank, each built for its builds | 5.6 min (ingress, the longest) | 15.9 min |
-| `make test`, bank unit | both bank testbench builds with counters and 240 runs | 24.5 min | 19.7 min |
-| `make test`, top level | three builds and 213 runs | 43.4 min | 131.5 min |
+| `make lint` | four lint runs | 0.5 min | 0.6 min |
+| `make elab` | two Yosys runs | 0.9 min | 1.4 min |
+| `make test`, unit tests | the ten units other than the bank, each built for its builds | 3.5 min (array, the longest) | 19.8 min |
+| `make test`, bank unit | both bank testbench builds with counters and 240 runs | 16.7 min | 19.3 min |
+| `make test`, top level | three builds and 213 runs | 29.7 min | 122.1 min |
 | `make coverage` | merge and report over the data of the runs above | 0.5 min | 0.5 min |
-| `make formal-ci` | the SymbiYosys `ci` task | 11.1 min | 7.6 min |
-| `make mutants` | four proofs and 26 rows, each one build and one run | 24.1 min | 62.4 min |
+| `make formal-ci` | the SymbiYosys `ci` task | 7.5 min | 8.4 min |
+| `make mutants` | four proofs and 26 rows, each one build and one run | 15.2 min | 55.7 min |
 
 The large top-level build with counters is the longest chain. Most of its C++ is the test
 tasks that Verilator inlines into the process of each test (`test_maint_ops` alone is one
 46 MB file, whose compile takes 4 GB). The builds without the back door compile the random
-tests and `test_dirty_victim_both` only. An earlier CI run with eight fewer top-level runs,
-on a machine with a load of about 12, took 139 minutes of CPU time, so we estimate a quiet
-two-core machine at about 80 to 90 minutes. The 240 minutes of this run are inflated by the
-load and are no two-core figure.
+tests and `test_dirty_victim_both` only. A two-core machine that needs the same CPU time would
+take about 115 minutes, inside the two hours of CI but with little to spare (see the known
+issues). It has not been measured.
 
 ### What CI leaves to make test-full
 
@@ -371,6 +370,7 @@ with a matching message leaves CI passing. The other known issues are:
 | corrected copies | each bank keeps one corrected copy for its correction pass, so a line with a single-bit error found while the copy is taken is corrected on a later read |
 | order of a CR against a later write of the same core | the ingress holds a write back until the bank has taken every CR its core gave up to the write's AW, and the ingress checker asserts the rule (`cr_before_write`) in every test. Because the banks take every CR in the cycle after its handshake, no top-level test makes a write wait longer than one cycle for a CR, so only the ingress unit test (`CR order`, with the bank model holding the CR) exercises a long wait |
 | `test_commit_stall` on the large build | its reads complete up to 620 cycles later with commits than without, but that is not a stall. Hits and misses are the same in both runs. The workload asks 1.2 memory R beats per cycle, more than the channel carries, so reads queue in the memory model, which answers the due reads in random order. The first difference is one memory AR issued a cycle later, after which the order of every later memory response changes. `test_commit_stall_same_traffic` measures the stall itself |
+| CI time on two cores | `.ci/run` took 228 minutes of CPU time on this 8-core machine, so a two-core machine would need about 115 minutes if each step costs the same CPU time there, which leaves little of the two hours CI allows. A two-core run has not been made |
 | resets of `uc1_reset` | the test waits 1,500 to 4,000 cycles before each of its three resets while its traffic ends after 3,000 to 3,800 cycles, and it does not check that a reset was made, so seed 1 in CI makes none on either build. It is kept as it is because it passes. `uc1_reset_short` runs the same traffic with eight resets of one or two low edges and fails unless it made them |
 | unbounded proofs | single writer, inclusion, the data properties and nothing lost or duplicated have no unbounded proof. Three attempts at k-induction for each (see Formal proofs) ended in induction steps that start from states reset never reaches, in the ingress read slots, the L1 model encodings, the request path into the MSHRs and the bank pipeline, and in the data of a memory write in flight, so invariants over every queue between the ports and the directory, and over the write-back data, are still missing. The deepest bounded proofs are `bmc`, 30 cycles from reset, and `bmc_walk`, 24 cycles from one walk state. The cover statements of the harness are run by no task |
 | back-invalidation followed by a read | `reach_refill` reaches one, a back-invalidation at core 1 and a read of the line at core 1 in step 44 from the walk state, but only with `bmc3` solving from frame 44, so it proves nothing about the frames before. The search of every frame from 0 stopped at its 90-minute limit after frame 40, so no bounded proof covers a refill after a back-invalidation. `bmc_walk` covers the back-invalidation of a UniqueDirty copy and the start of its write-back (24 cycles) but not the refill. From reset, the bounded runs are too short for an eviction, because the first fill alone takes about 30 cycles (`reach_read`). The walk reaches 44 to 72 back-invalidations of the watched line a seed, and the data rules check every read after them |
